@@ -1,0 +1,371 @@
+Microarchitecture
+=================
+
+The engine decodes one code block at a time with ``P`` of its ``NUM_SISO``
+(``S``) SISO units working in lockstep on ``P`` segments of the block. Each
+SISO runs a radix-4 sliding-window Max-Log-MAP recursion, so every lane
+consumes two trellis steps per cycle. Channel LLRs are loaded into one side of
+a ping-pong channel buffer while the other side is decoded. Extrinsics live in
+natural order in even and odd banked RAMs, and a QPP address generator with a
+pipelined crossbar lets all lanes read and write one row of those RAMs per
+cycle without bank conflicts.
+
+The algorithm follows the chapter "Channel Coding Basics", sections 3.3.4
+(Max-Log-MAP approximation), 3.4 (convolutional codes, transition table of
+Fig. 3.3), 3.4.2 (Max-Log-MAP decoding of convolutional codes) and 3.5 (SISO
+decoder and extrinsic information).
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``htd_turbo_decoder``
+     - Top level, reset synchronizer, unit wiring, checker binds
+   * - ``htd_regs``
+     - APB4 slave, register file, 16-slot job ring with validation, completion
+       FIFO, abort resolution, interrupt, statistics
+   * - ``htd_llr_loader``
+     - AXI4-Stream input, placement by tag, framing checks, realignment into
+       lane rows, ping-pong channel buffer, tail registers, channel read port
+   * - ``htd_iter_ctrl``
+     - Job hand-over, job setup, half-iteration sequencing, early stop, abort
+       during decode, hard-decision buffer allocation
+   * - ``htd_qpp_agu``
+     - Row and per-lane bank for every radix-4 step, natural or QPP order
+   * - ``htd_perm_net``
+     - Read crossbars (even, odd), write-back routing store, write crossbars
+   * - ``htd_siso_array``, ``htd_siso``
+     - ``S`` radix-4 SISOs, boundary metric store, tail metric unit
+   * - ``htd_ext_mem``
+     - Extrinsic RAMs, hard-decision buffers with job records, agreement
+       check
+   * - ``htd_crc``
+     - Segment CRCs, combination, early-stop check, second pass
+   * - ``htd_output``
+     - AXI4-Stream output, completion of decoded jobs
+
+Shared modules: ``htd_pkg``, ``htd_reset_sync``, ``htd_ram_1rw``,
+``htd_ram_1r1w``, ``htd_fifo``. Assertions sit in ``*_checker`` modules under
+``rtl/checkers`` and are bound to the units by ``htd_binds``.
+
+Build parameters
+----------------
+
+The build parameters are set by the defines ``HTD_NUM_SISO``,
+``HTD_WINDOW_LEN`` and ``HTD_LLR_WIDTH`` and read by every module through
+``htd_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+   * - ``NUM_SISO`` (S)
+     - 4, 8, 16
+     - 16
+   * - ``WINDOW_LEN`` (W, trellis steps)
+     - 16, 32, 64
+     - 32
+   * - ``LLR_WIDTH``
+     - 5 to 8
+     - 6
+
+Derived sizes: the largest segment is ``SEG_MAX = 6144 / S``, the largest bank
+depth ``ROWS_MAX = SEG_MAX / 2``, and state metrics are ``LLR_WIDTH + 4`` bits
+wide.
+
+The code
+--------
+
+Each constituent encoder is the 8-state recursive systematic encoder whose
+transition table is Fig. 3.3 of "Channel Coding Basics" (section 3.4). The
+table is feedback ``1 + D^2 + D^3`` and feed-forward ``1 + D + D^3``. The
+chapter's text labels the octal polynomials the other way round, and we follow
+the table, which is the LTE code.
+
+A state is the three-bit number ``s = 4*d1 + 2*d2 + d3`` written as in the
+table, where ``d1`` holds the most recent register value. For input ``u``:
+
+- feedback ``a = u ^ d2 ^ d3``
+- next state ``(a << 2) | (s >> 1)``
+- systematic output ``u``, parity output ``a ^ d1 ^ d3``
+
+The trellis is terminated by three tail steps with ``u = d2 ^ d3``, giving the
+tail pairs ``(x_K, z_K)``, ``(x_K+1, z_K+1)``, ``(x_K+2, z_K+2)`` of each
+constituent code.
+
+The interleaver is ``pi(i) = (f1*i + f2*i^2) mod K``. Code 2 encodes
+``c[pi(0)], c[pi(1)], ...``.
+
+Parallelism and memory layout
+-----------------------------
+
+``P`` is the largest power of two not above ``S`` for which ``K/P`` is even
+and at least 32 (``htd_pkg::select_log2p``). K=40 and K=48 run with P=1. The
+segment length is ``M = K/P`` and lane ``p`` decodes positions ``p*M`` to
+``p*M + M - 1`` of its code's sequence (natural order for code 1, interleaver
+index ``j`` for code 2). Over the legal K set ``M`` never exceeds
+``SEG_MAX``.
+
+Positions are split by parity into even and odd banks. Position ``p*M + 2a``
+lives in even bank ``p`` at row ``a``, position ``p*M + 2a + 1`` in odd bank
+``p`` at row ``a``. Lane ``p`` handles positions ``p*M + 2t`` and
+``p*M + 2t + 1`` in radix-4 step ``t``, for ``t = 0 .. L-1`` with ``L = M/2``.
+
+QPP address generation
+----------------------
+
+Write ``pi(x) = q*M + r`` with ``r < M``. For lane ``p``,
+``pi(p*M + x) = r + M*((q + c_p(x)) mod P)`` with
+``c_p(x) = p*(f1 + f2*p*M + 2*f2*x) mod P``. Every lane therefore reads the
+same row (``r/2`` for even ``x``, ``(r-1)/2`` for odd ``x``), and lane ``p``
+reads bank ``(q + c_p(x)) mod P``. Because ``f1`` is odd and ``f2`` even,
+``c_p - c_p'`` is ``(p - p')`` times an odd number modulo ``P``, so the banks of
+the ``P`` lanes are always distinct.
+
+The even sequence ``x = 0, 2, 4, ...`` and the odd sequence ``x = 1, 3, ...``
+each follow a second-order recurrence: ``pi(x+2) = pi(x) + d(x)`` and
+``d(x+2) = d(x) + 8*f2``, all modulo K, with ``pi(0) = 0``,
+``d(0) = 2*f1 + 4*f2``, ``pi(1) = f1 + f2`` and ``d(1) = 2*f1 + 8*f2``. Both
+additions run every cycle in the mixed radix ``(q, r)``: the ``r`` parts are
+added with one compare-and-subtract of ``M``, the carry goes into the ``q``
+parts, and ``q`` wraps modulo ``P`` by masking. ``c_p`` advances by
+``4*f2*p mod P`` per step. The ``(q, r)`` split of the per-job constants is
+done at job setup by conditional subtraction, with no divider or multiplier.
+
+In the natural half the generator issues row ``t`` to both parities and bank
+``p`` to lane ``p``. Lanes ``p >= P`` always get bank ``p``, so every issue
+is a permutation of ``0 .. S-1``.
+
+Half-iteration schedule
+-----------------------
+
+A job runs halves ``h = 0, 1, 2, ...``. Even halves decode code 1 in natural
+order, odd halves code 2 in QPP order. In every half:
+
+1. The AGU issues one radix-4 step per cycle for ``t = 0 .. L-1``, with no gap.
+2. The extrinsic RAMs are read at the issued rows (not in half 0) and the read
+   crossbar delivers ``{sys, ext, hard}`` of both positions to every lane.
+   The loader delivers the lane's parity pair of the half's code, and in half 0
+   also the systematic pair. Both arrive ``READ_LATENCY`` (3) cycles after the
+   issue.
+3. Each SISO runs the forward recursion over window ``w`` as its inputs arrive
+   and the backward recursion with the LLR computation over window ``w`` once
+   the window is complete, in descending step order.
+4. Outputs ``{sys, ext, hard}`` of both positions go back through the write
+   crossbar to the rows and banks they were read from. The routing is kept in
+   a store indexed by the low bits of the step number, not recomputed.
+5. Every output also writes the hard bit into the job's hard-decision buffer.
+   Natural halves feed the hard bits to the segment CRCs.
+
+A half starts only after the previous half's last write has reached the
+extrinsic RAM, and after the early-stop decision for that half is known. The
+gap between the last issue of one half and the first issue of the next is the
+last window's backward pass plus the read, SISO and write pipelines, and the
+design aims at 32 cycles or fewer at W=32.
+
+Numerics
+--------
+
+This section is normative for the reference model, which must match it bit for
+bit.
+
+Inputs
+   Channel LLRs have the convention ``ln P(0)/P(1)``. The loader saturates each
+   LLR to the symmetric range ``+-CHAN_MAX``, ``CHAN_MAX = 2^(LLR_WIDTH-1) - 1``
+   (31 by default), so the code ``-2^(LLR_WIDTH-1)`` reads as ``-CHAN_MAX``.
+
+A priori sum
+   For every position the decoder forms ``A = sat(sys + La)`` with saturation
+   to ``+-(2^LLR_WIDTH - 1)`` (63 by default). ``La`` is zero in half 0 and the
+   stored 8-bit extrinsic afterwards.
+
+Branch metric
+   Metrics are costs and the recursions take minima. A radix-2 branch with
+   systematic bit ``u`` and parity bit ``c`` costs ``u*A + c*par``, where
+   ``par`` is the parity LLR of the half's code. A radix-4 branch costs the sum
+   of its two radix-2 branches.
+
+Recursions
+   ``alpha[k+1](s') = min(alpha[k](s) + gamma[k](s, u))`` over the branches into
+   ``s'``, and ``beta[k](s) = min(beta[k+1](s') + gamma[k](s, u))`` over the
+   branches out of ``s``. The RTL advances both by two steps per cycle with
+   one level of four-way compare, which gives the same values as two radix-2
+   steps.
+
+State metric width
+   Metrics are stored modulo ``2^(LLR_WIDTH+4)`` and compared by the sign of
+   their modular difference. Per radix-2 step the cost spread among branches is
+   at most ``DELTA = (2^LLR_WIDTH - 1) + CHAN_MAX`` (94 by default). Every state
+   can be reached from every other in three steps, so state metrics of one step
+   differ by at most ``3*DELTA`` once three steps have passed from any
+   initialisation, and the four candidates of a radix-4 compare differ by at
+   most ``5*DELTA`` (470), which is below ``2^(LLR_WIDTH+3)`` (512) for every
+   width.
+
+Impossible state
+   Where a start or end state is known, the other states start at
+   ``IMPOSSIBLE = 2^(LLR_WIDTH+3) - 1 - 4*DELTA`` (135 by default) and the known
+   state at 0. After one radix-4 step the spread is at most
+   ``IMPOSSIBLE + 2*DELTA``, so the second compare sees at most
+   ``IMPOSSIBLE + 4*DELTA = 2^(LLR_WIDTH+3) - 1``. This is the largest value that
+   keeps the bound.
+
+Boundary metrics
+   Lane 0 starts every half with ``alpha[0] = [0, IMPOSSIBLE, ...]``. Lane
+   ``p > 0`` starts with lane ``p-1``'s final forward metrics (step ``M``) from
+   the previous half of the same code, or all zero in halves 0 and 1. The
+   forward recursion runs through all windows of a lane without restarting.
+   Window ``w`` covers steps ``w*W`` to ``min((w+1)*W, M) - 1``; the last window
+   is shorter when ``W`` does not divide ``M``. The backward recursion of window
+   ``w`` starts from:
+
+   - the tail metrics, for the last window of lane ``P-1``,
+   - all zero, in halves 0 and 1, otherwise
+   - the backward metrics at step ``(w+1)*W`` of the same lane computed in the
+     previous half of the same code, when ``w`` is not the lane's last window
+   - the backward metrics at step 0 of lane ``p+1`` computed in the previous
+     half of the same code, for the last window of lane ``p < P-1``.
+
+   Every window end takes the previous half's values of the same code, whatever
+   ``M`` and ``W`` are. The step-0 row is therefore double-buffered by the
+   parity of ``h >> 1``.
+
+Tail metrics
+   The tail unit runs three radix-2 backward steps from
+   ``beta[K+3] = [0, IMPOSSIBLE, ...]`` over the code's three tail pairs, with
+   branch cost ``u*x + c*z`` from the raw tail LLRs. The result is the end
+   metric of lane ``P-1``.
+
+Soft output
+   For step ``k``, ``Lambda = min over u=1 branches - min over u=0 branches`` of
+   ``alpha[k](s) + gamma[k](s, u) + beta[k+1](s')``. The RTL forms both outputs
+   of a radix-4 step from ``alpha[2t]``, ``beta[2t+2]`` and the 32 radix-4
+   branches, after subtracting the state-0 metrics of ``alpha`` and ``beta``,
+   in ``LLR_WIDTH + 6`` bit signed arithmetic that never wraps.
+
+Hard decision
+   The bit is 0 when ``Lambda >= 0`` and 1 when ``Lambda < 0``. All-zero input
+   therefore decodes to all zeros.
+
+Extrinsic
+   ``Le = Lambda - A``, which is the chapter's ``Le = Lambda - lambda - La``
+   wherever ``A`` is not saturated and never contains the unit's own input.
+   Unless the descriptor disables scaling, ``Le`` is scaled by 0.75 as
+   ``(3*Le + 2) >>> 2`` (round half up). The result is saturated to ``+-127``
+   and stored with ``sys`` and the hard bit.
+
+Compare ties
+   The four-way compare selects the lowest-numbered candidate among equal
+   minima. Candidate order is ``(u0, u1) = 00, 01, 10, 11`` for the forward
+   recursion (``u0`` the earlier step) and the same for the backward recursion.
+   Ties do not change any metric value.
+
+Early stop and iteration count
+------------------------------
+
+After half ``h`` the controller decides in this order:
+
+1. CRC stop, when the descriptor enables it, ``h`` is even and the combined CRC
+   of the half's hard bits is zero.
+2. Agreement stop, when the descriptor enables it, ``h >= 1`` and every hard bit
+   equals the previous half's bit at the same position.
+3. Limit, when ``h + 1 = 2*(iter_m1 + 1)``.
+
+The reported half count is ``h + 1``. The reported CRC result is for the hard
+bits that are output, which are those of the last half. When the last half is
+odd the CRC unit recomputes the CRC from the hard-decision buffer in a second
+pass.
+
+CRC
+---
+
+The K decoded bits ``c[0] .. c[K-1]`` form ``c(x) = sum c[i] x^(K-1-i)``, and
+the CRC passes when ``c(x) mod g(x) = 0`` with ``g(x) = x^24 + poly``. Lane
+``p``'s segment remainder ``R_p`` is taken over its own ``M`` bits in the same
+way, and ``c(x) mod g = sum R_p * x^(M*(P-1-p)) mod g``.
+
+The SISO emits a lane's bits window by window, in descending step order within
+a window. Each lane accumulates a window's bits against a running power of x
+and folds the window into its segment remainder at the window end, with one
+multiplication by ``x^W mod g`` (``x^(last window length)`` for the last
+window). The segment remainders are combined with the powers ``x^M``,
+``x^2M``, ``x^4M``, ``x^8M`` mod g prepared at job setup. A plain shift-register
+CRC over the SISO's output order would be wrong.
+
+Unit interfaces
+---------------
+
+All units share ``clk`` and the synchronized active-low reset ``rst_n``. Names
+follow ``source_destination_meaning``. ``ctrl_*`` broadcasts come from
+``htd_iter_ctrl``, ``agu_issue`` from ``htd_qpp_agu`` and ``siso_out`` from
+``htd_siso_array``. Struct types are in ``htd_pkg``.
+
+Job ring (``htd_regs``)
+   Every pushed descriptor takes a slot of a 16-slot ring and keeps it until its
+   completion moves to the completion FIFO, so completions leave in submission
+   order whatever unit finishes a job. The ring exports
+   ``regs_slot_desc[16]``, ``regs_slot_done[16]``, ``regs_slot_abort[16]``,
+   ``regs_q_head`` and ``regs_q_tail`` (5-bit pointers with wrap bit). Units
+   finish a slot with ``*_regs_finish_valid`` and ``*_regs_finish``
+   (``finish_t``), and several units may finish different slots in one cycle.
+   A rejected descriptor is finished at push. An abort marks the oldest live
+   slot with the tag that is neither done nor decided. ``htd_iter_ctrl`` marks
+   a slot decided with ``ctrl_regs_decide_valid`` and ``ctrl_regs_decide_slot``;
+   a decision in the same cycle as an abort wins.
+
+Loader to controller
+   ``loader_ctrl_job_valid``, ``loader_ctrl_job_slot``, ``loader_ctrl_job_side``
+   and ``ctrl_loader_job_ready`` hand over loaded jobs in order. The controller
+   returns a side with ``ctrl_loader_release_valid`` and
+   ``ctrl_loader_release_side``.
+
+Job and half configuration
+   ``ctrl_job_cfg`` (``job_cfg_t``) holds the decoding job and changes only with
+   the one-cycle ``ctrl_job_start``. ``ctrl_half_cfg`` (``half_cfg_t``) changes
+   only with ``ctrl_half_start``. ``agu_ctrl_ready`` and ``crc_ctrl_ready`` show
+   that their units have finished the setup started by ``ctrl_job_start``.
+   ``ctrl_dp_flush`` clears every valid bit and window state in the AGU,
+   network, SISOs, extrinsic write path and live CRC.
+
+Read path
+   ``agu_issue`` (``agu_issue_t``) is registered. ``htd_ext_mem`` reads the
+   issued rows when ``valid`` is set and the half is not the first, and drives
+   ``ext_perm_rd_even`` and ``ext_perm_rd_odd`` one cycle later.
+   ``htd_perm_net`` drives ``perm_siso_rd`` (``lane_read_t``) three cycles after
+   the issue. ``htd_llr_loader`` drives ``loader_siso_chan[S]``
+   (``chan_pair_t``) for the same step in the same cycle, from the side in
+   ``ctrl_job_cfg`` and the planes the half needs, and ``loader_siso_tail[12]``
+   for that side.
+
+Write path
+   ``siso_out`` (``siso_out_t``) carries a step's outputs of every lane, with
+   ``last`` on the half's final output. ``htd_perm_net`` looks up the step's
+   routing and drives ``perm_ext_wr`` (``ext_write_t``) at most three cycles
+   later. ``htd_ext_mem`` writes the extrinsic RAMs and the hard bits of the
+   job's buffer, and pulses ``ext_ctrl_half_done`` with ``ext_ctrl_agree`` when
+   it performs the write marked ``last``.
+
+Hard-decision buffers
+   Two buffers, each with a job record (``job_rec_t``) and a state
+   (``hd_state_e``: free, decode, output). The controller allocates the next
+   buffer with ``ctrl_ext_alloc_*`` at job start and closes it with
+   ``ctrl_ext_close_*`` after the last half's writes or after an abort. The
+   output unit takes buffers in order, and releases each with
+   ``output_ext_release_*``. Even word ``a`` of a buffer holds, at bit
+   ``lane*32 + i``, the hard bit of even row ``32*a + i`` of that lane's bank;
+   odd words likewise. One read port serves the CRC second pass, which has
+   priority, and the output unit, which gets ``ext_output_hd_gnt``. Read data
+   follow the accepted request by one cycle.
+
+CRC
+   ``crc_ctrl_result_valid`` and ``crc_ctrl_pass`` report every natural half.
+   ``ctrl_crc_final_valid`` with ``ctrl_crc_final_buf`` and
+   ``ctrl_crc_final_second_pass`` tell the unit which result belongs to a
+   closed buffer. ``crc_out_valid[2]`` and ``crc_out_pass[2]`` give the output
+   unit the result per buffer, cleared by the buffer's release.

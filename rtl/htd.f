@@ -1,0 +1,15 @@
+rtl/htd_pkg.sv
+rtl/htd_reset_sync.sv
+rtl/htd_ram_1rw.sv
+rtl/htd_ram_1r1w.sv
+rtl/htd_fifo.sv
+rtl/htd_regs.sv
+rtl/htd_llr_loader.sv
+rtl/htd_iter_ctrl.sv
+rtl/htd_qpp_agu.sv
+rtl/htd_perm_net.sv
+rtl/htd_siso_array.sv
+rtl/htd_ext_mem.sv
+rtl/htd_crc.sv
+rtl/htd_output.sv
+rtl/htd_turbo_decoder.sv
