@@ -1,0 +1,383 @@
+Interface
+=========
+
+The engine has one clock, one active-low reset, an APB4 slave for descriptors,
+completions and status, an AXI4-Stream input for channel LLRs, an AXI4-Stream
+output for hard decisions, and a level interrupt. Firmware pushes one
+descriptor per code block, the upstream rate-recovery block streams one LLR
+packet per descriptor, and the engine returns one hard-decision packet and one
+completion per decoded job, in submission order.
+
+Ports
+-----
+
+Widths use ``LLR_WIDTH`` (``LW``, default 6) and ``TAG_WIDTH`` (8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 384 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset, released internally through a two-flop
+       synchronizer
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 12
+     - Byte address, bits 1:0 ignored
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Write byte strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_pready``
+     - out
+     - 1
+     - High outside reset, so every access completes in its first access cycle
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Error response, see below
+   * - ``llr_tvalid``, ``llr_tready``
+     - in, out
+     - 1
+     - Input handshake
+   * - ``llr_tdata``
+     - in
+     - 32 x LW
+     - 32 LLRs, LLR ``j`` in bits ``[j*LW +: LW]``, two's complement
+   * - ``llr_tuser``
+     - in
+     - 9
+     - ``{sop, tag}``: bit 8 marks the first beat of a packet, bits 7:0 carry
+       the job tag on every beat
+   * - ``llr_tlast``
+     - in
+     - 1
+     - Last beat of a packet
+   * - ``hard_tvalid``, ``hard_tready``
+     - out, in
+     - 1
+     - Output handshake
+   * - ``hard_tdata``
+     - out
+     - 64
+     - 64 hard bits, bit ``b`` of beat ``n`` is bit ``64n + b`` of the block
+   * - ``hard_tuser``
+     - out
+     - 9
+     - ``{sop, tag}``: bit 8 marks the first beat of a packet
+   * - ``hard_tlast``
+     - out
+     - 1
+     - Last beat of a packet
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``|(STATUS & IRQ_ENABLE)``
+
+LLR convention
+--------------
+
+LLRs are ``ln P(0)/P(1)``, so a positive value favours bit 0. The value
+``-2^(LW-1)`` is read as ``-(2^(LW-1) - 1)``. A hard bit is 0 when the
+decoder's a-posteriori LLR is zero or positive.
+
+Job flow
+--------
+
+Every descriptor push takes one of 16 job slots, which it keeps until its
+completion has moved into the 16-entry completion FIFO. Jobs pass through the
+phases queued, loading, loaded, decoding and output, and every job completes in
+submission order with one of these statuses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+     - Meaning
+   * - OK
+     - 0
+     - Decoded, the hard-decision packet was sent
+   * - REJECTED
+     - 1
+     - Illegal descriptor, no input consumed, no output
+   * - INPUT_ERROR
+     - 2
+     - Its input packet was missing or malformed, no output
+   * - ABORTED
+     - 3
+     - Aborted by firmware before its last-half decision, no output
+
+A completion is written to the FIFO once the job is finished and every older
+job has completed. When the FIFO is full the completions wait in their slots,
+so a full FIFO eventually fills the slots and makes further pushes fail.
+Nothing is dropped.
+
+Descriptor validation
+---------------------
+
+A push is rejected, and the job completes REJECTED in order without consuming
+input, when any of these holds:
+
+- K is not in the LTE set: 40 to 512 in steps of 8, 528 to 1024 in steps of 16,
+  1056 to 2048 in steps of 32, 2112 to 6144 in steps of 64
+- f1 is even, or f2 is odd
+- f1 or f2 is not below K
+- the tag is reserved because a job with that tag was aborted before its
+  packet started (see Abort)
+
+The engine does not check that the polynomial is a permutation. A descriptor
+whose polynomial is not a permutation decodes to wrong bits but cannot hang the
+engine or affect another job.
+
+Tags should be unique among jobs that have not completed. Where they are not,
+a packet and an abort each act on the oldest eligible job with the tag.
+
+Input stream
+------------
+
+Each job's packet holds three planes and a tail beat, ``3*ceil(K/32) + 1``
+beats in all (577 at K=6144):
+
+1. systematic LLRs in natural order
+2. parity LLRs of code 1 in natural order
+3. parity LLRs of code 2 in interleaver order ``j`` (the order code 2 encodes)
+4. one tail beat holding LLRs 0 to 11 as ``x_K, z_K, x_K+1, z_K+1, x_K+2,
+   z_K+2`` of code 1 followed by the same six of code 2
+
+LLR ``j`` of beat ``n`` of a plane is element ``32n + j``. Elements at or past K
+and tail-beat LLRs 12 to 31 are ignored. Every beat carries the job tag, the
+first beat has ``sop`` set and no other does, and only the tail beat has
+``llr_tlast``.
+
+The loader serves the oldest job that waits for input and is neither finished
+nor aborted (the expected job). A beat with ``sop`` set is accepted only while
+an expected job exists and a channel buffer side is free, so a packet that
+arrives before its descriptor is held rather than lost. When it is accepted:
+
+- a tag equal to the expected job's tag loads that job
+- a tag equal to a later queued job's tag first completes the expected job
+  with INPUT_ERROR, and then every further job until the matching one, one job
+  per cycle, while the beat is held
+- a tag that matches no waiting job drops the packet up to its
+  ``llr_tlast`` and sets ``STATUS.UNKNOWN_PACKET``
+
+A packet of the wrong length completes its job with INPUT_ERROR and frees the
+side. That covers ``llr_tlast`` before the tail beat, ``llr_tlast`` missing on
+the tail beat (the rest is dropped up to the next ``llr_tlast``), a tag change
+inside the packet (the rest is dropped up to ``llr_tlast``), and a ``sop`` beat
+inside the packet, which is not consumed and starts a new placement. A beat
+without ``sop`` outside any packet is accepted, dropped and sets
+``STATUS.UNKNOWN_PACKET``. A loaded job is decoded only after its whole packet,
+tail included, has arrived.
+
+The loader accepts one beat per cycle while it loads or drops.
+
+Output stream
+-------------
+
+A decoded job sends ``ceil(K/64)`` beats. Bits at and past K in the last beat
+are zero. ``hard_tuser`` carries ``sop`` on the first beat and the tag on every
+beat, and ``hard_tlast`` marks the last beat. A receiver that sees ``sop``
+while a packet is unfinished must discard the unfinished packet, which is what
+happens after a reset of the engine in mid-output. Jobs that complete with any
+status other than OK send nothing. Without backpressure the unit aims at one
+beat per cycle.
+
+Decoding, early stop and completion fields
+------------------------------------------
+
+A job runs at most ``2*(iter_m1 + 1)`` half-iterations. The decoder, the
+early-stop rules and the reported counts are specified in the microarchitecture
+notes, sections "Numerics", "Early stop and iteration count" and "CRC". The
+completion of an OK job reports the number of halves executed, the stop reason
+(1 limit, 2 CRC, 3 agreement) and whether the CRC of the output bits passed,
+whatever the early-stop enables are. Jobs with any other status report zero
+halves except an aborted job, which reports the halves it completed, and they
+report CRC fail and stop reason 0.
+
+Abort
+-----
+
+A write to ``ABORT`` with a tag acts on the oldest job with that tag that has
+not completed and whose last-half decision has not been made:
+
+- queued: it completes ABORTED in order, and its tag is reserved until a packet
+  with that tag is dropped or a packet of a later job starts loading
+- loading: the rest of its packet is dropped, it completes ABORTED
+- loaded: it completes ABORTED without decoding, and its side is freed
+- decoding: it stops issuing reads, its in-flight data are discarded, it
+  completes ABORTED with the halves completed so far, and the next job starts
+  only when its pipeline is empty
+
+A last-half decision made in the same cycle as the abort write wins, and the
+abort then looks for another job. An abort that matches no job does nothing
+else and sets ``STATUS.ABORT_NO_MATCH``.
+
+Reset
+-----
+
+``rst_n`` resets every control register. While the internal reset is asserted
+``apb_pready``, ``llr_tready``, ``hard_tvalid`` and ``irq`` are low, so no port
+accepts or offers a transfer. The internal reset is released on the second
+rising clock edge after ``rst_n`` rises, and an access in the first cycle after
+that is served normally. After reset the job slots, completion FIFO, sticky
+bits, reserved tags and statistics are empty or zero and the descriptor staging
+registers are zero. Jobs in flight are lost without a completion. A packet cut
+by the reset is dropped from its next beat on, because the beats that follow
+carry no ``sop``.
+
+Registers
+---------
+
+Registers are 32 bits wide. Writes honour ``apb_pstrb`` per byte on the staging
+and enable registers. A write to ``DESC_PUSH``, ``ABORT`` or ``STAT_CLEAR``
+takes effect only with all four strobes set. ``apb_pslverr`` is returned, with
+no side effect, for an access to an unmapped address, a write to a read-only
+register, a command write with partial strobes, a push while all 16 slots are
+taken (also sets ``STATUS.SLOT_FULL``) and a read of ``COMPLETION`` while the
+FIFO is empty (also sets ``STATUS.COMP_EMPTY``). Reads of write-only registers
+return zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - ``0x48544443``
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - [4:0] NUM_SISO, [15:8] WINDOW_LEN, [19:16] LLR_WIDTH, [28:24] slots (16)
+   * - 0x008
+     - ``STATUS``
+     - RW1C
+     - [0] SLOT_FULL, [1] COMP_EMPTY, [2] UNKNOWN_PACKET, [3] ABORT_NO_MATCH
+       (sticky), [8] COMP_AVAILABLE (read-only level, FIFO not empty)
+   * - 0x00C
+     - ``IRQ_ENABLE``
+     - RW
+     - Enables for the ``STATUS`` bits at the same positions
+   * - 0x010
+     - ``DESC_K``
+     - RW
+     - [12:0] K
+   * - 0x014
+     - ``DESC_F``
+     - RW
+     - [12:0] f1, [28:16] f2
+   * - 0x018
+     - ``DESC_CRC``
+     - RW
+     - [23:0] CRC polynomial without the ``x^24`` term
+   * - 0x01C
+     - ``DESC_PUSH``
+     - WO
+     - [7:0] tag, [10:8] iterations minus one, [12] CRC stop enable,
+       [13] agreement stop enable, [14] scaling off. The write pushes a
+       descriptor built from this value and the staging registers.
+   * - 0x020
+     - ``LEVEL``
+     - RO
+     - [4:0] slots in use, [12:8] completions in the FIFO
+   * - 0x024
+     - ``COMPLETION``
+     - RO
+     - The read pops the oldest completion: [7:0] tag, [9:8] status,
+       [14:10] halves, [15] CRC pass, [17:16] stop reason
+   * - 0x028
+     - ``ABORT``
+     - WO
+     - [7:0] tag
+   * - 0x040
+     - ``STAT_JOBS_OK``
+     - RO
+     - Completions with status OK
+   * - 0x044
+     - ``STAT_JOBS_REJECTED``
+     - RO
+     - Completions with status REJECTED
+   * - 0x048
+     - ``STAT_JOBS_ABORTED``
+     - RO
+     - Completions with status ABORTED
+   * - 0x04C
+     - ``STAT_JOBS_INPUT_ERROR``
+     - RO
+     - Completions with status INPUT_ERROR
+   * - 0x050
+     - ``STAT_CRC_PASS``
+     - RO
+     - OK completions with CRC pass
+   * - 0x054
+     - ``STAT_HALVES``
+     - RO
+     - Half-iterations executed
+   * - 0x058
+     - ``STAT_SISO_BUSY``
+     - RO
+     - Cycles in which a SISO recursion holds a valid step
+   * - 0x05C
+     - ``STAT_CYCLES``
+     - RO
+     - Cycles since reset or clear
+   * - 0x060
+     - ``STAT_CLEAR``
+     - WO
+     - [0] clears every statistics counter
+
+Statistics counters wrap at 2^32. Job counters count when the completion
+enters the FIFO. The register header ``include/htd_regs.h`` carries the same
+offsets and fields.
+
+Where requests meet
+-------------------
+
+- An abort write and the last-half decision of the same job in one cycle: the
+  decision wins.
+- A completion pop and a new completion in one cycle: both take effect.
+- A push in the cycle in which a slot is freed: the push sees the slots as
+  they were at the start of the cycle.
+- A CRC stop and an agreement stop after the same half: the stop reason is CRC.
+- A packet beat and an abort of the same job in one cycle: the beat is part of
+  the loading job, which then completes ABORTED.
+
+Observation points
+------------------
+
+Verification may observe the write-back request at the input of the extrinsic
+memory (``u_ext_mem.perm_ext_wr``, type ``ext_write_t``), together with the
+job and half configuration broadcasts (``u_iter_ctrl.ctrl_job_cfg``,
+``u_iter_ctrl.ctrl_half_cfg``, ``u_iter_ctrl.ctrl_half_start``). Entry ``b`` of
+``data_even`` at ``row_even`` belongs to natural position ``b*M + 2*row_even``,
+and entry ``b`` of ``data_odd`` at ``row_odd`` to ``b*M + 2*row_odd + 1``.
