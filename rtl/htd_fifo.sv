@@ -1,23 +1,23 @@
 // Synchronous FIFO with flop storage and registered state.
 
 module htd_fifo #(
-  parameter int unsigned DEPTH = 16,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned PTR_WIDTH = $clog2(DEPTH),
-  localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1)
+    parameter int unsigned DEPTH = 16,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned PTR_WIDTH = $clog2(DEPTH),
+    localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   push_valid,
-  output logic                   push_ready,
-  input  logic [WIDTH-1:0]       push_data,
-  output logic                   pop_valid,
-  input  logic                   pop_ready,
-  output logic [WIDTH-1:0]       pop_data,
-  output logic [COUNT_WIDTH-1:0] count
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   push_valid,
+    output logic                   push_ready,
+    input  logic [      WIDTH-1:0] push_data,
+    output logic                   pop_valid,
+    input  logic                   pop_ready,
+    output logic [      WIDTH-1:0] pop_data,
+    output logic [COUNT_WIDTH-1:0] count
 );
 
-  logic [WIDTH-1:0] entry_q [DEPTH];
+  logic [WIDTH-1:0] entry_q[DEPTH];
   logic [PTR_WIDTH-1:0] write_ptr_q;
   logic [PTR_WIDTH-1:0] read_ptr_q;
   logic [COUNT_WIDTH-1:0] count_q;

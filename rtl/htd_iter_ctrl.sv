@@ -3,52 +3,366 @@
 module htd_iter_ctrl
   import htd_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // JOB RING
-  input  desc_t [QUEUE_DEPTH-1:0]       regs_slot_desc,
-  input  logic  [QUEUE_DEPTH-1:0]       regs_slot_abort,
-  output logic                          ctrl_regs_finish_valid,
-  output finish_t                       ctrl_regs_finish,
-  output logic                          ctrl_regs_decide_valid,
-  output slot_t                         ctrl_regs_decide_slot,
-  output logic                          ctrl_regs_half_done,
+    // JOB RING
+    input  desc_t   [QUEUE_DEPTH-1:0] regs_slot_desc,
+    input  logic    [QUEUE_DEPTH-1:0] regs_slot_abort,
+    output logic                      ctrl_regs_finish_valid,
+    output finish_t                   ctrl_regs_finish,
+    output logic                      ctrl_regs_decide_valid,
+    output slot_t                     ctrl_regs_decide_slot,
+    output logic                      ctrl_regs_half_done,
 
-  // LOADER
-  input  logic                          loader_ctrl_job_valid,
-  input  slot_t                         loader_ctrl_job_slot,
-  input  side_t                         loader_ctrl_job_side,
-  output logic                          ctrl_loader_job_ready,
-  output logic                          ctrl_loader_release_valid,
-  output side_t                         ctrl_loader_release_side,
+    // LOADER
+    input  logic  loader_ctrl_job_valid,
+    input  slot_t loader_ctrl_job_slot,
+    input  side_t loader_ctrl_job_side,
+    output logic  ctrl_loader_job_ready,
+    output logic  ctrl_loader_release_valid,
+    output side_t ctrl_loader_release_side,
 
-  // BROADCAST
-  output job_cfg_t                      ctrl_job_cfg,
-  output logic                          ctrl_job_start,
-  output half_cfg_t                     ctrl_half_cfg,
-  output logic                          ctrl_half_start,
-  output logic                          ctrl_dp_flush,
+    // BROADCAST
+    output job_cfg_t  ctrl_job_cfg,
+    output logic      ctrl_job_start,
+    output half_cfg_t ctrl_half_cfg,
+    output logic      ctrl_half_start,
+    output logic      ctrl_dp_flush,
 
-  // UNIT STATUS
-  input  logic                          agu_ctrl_ready,
-  input  logic                          crc_ctrl_ready,
-  input  logic                          ext_ctrl_half_done,
-  input  logic                          ext_ctrl_agree,
-  input  logic                          crc_ctrl_result_valid,
-  input  logic                          crc_ctrl_pass,
+    // UNIT STATUS
+    input logic agu_ctrl_ready,
+    input logic crc_ctrl_ready,
+    input logic ext_ctrl_half_done,
+    input logic ext_ctrl_agree,
+    input logic crc_ctrl_result_valid,
+    input logic crc_ctrl_pass,
 
-  // HARD-DECISION BUFFERS
-  input  hd_state_e [NUM_HD_BUFS-1:0]   ext_buf_state,
-  output logic                          ctrl_ext_alloc_valid,
-  output hd_buf_t                       ctrl_ext_alloc_buf,
-  output job_rec_t                      ctrl_ext_alloc_rec,
-  output logic                          ctrl_ext_close_valid,
-  output hd_buf_t                       ctrl_ext_close_buf,
-  output job_rec_t                      ctrl_ext_close_rec,
-  output logic                          ctrl_crc_final_valid,
-  output hd_buf_t                       ctrl_crc_final_buf,
-  output logic                          ctrl_crc_final_second_pass
+    // HARD-DECISION BUFFERS
+    input  hd_state_e [NUM_HD_BUFS-1:0] ext_buf_state,
+    output logic                        ctrl_ext_alloc_valid,
+    output hd_buf_t                     ctrl_ext_alloc_buf,
+    output job_rec_t                    ctrl_ext_alloc_rec,
+    output logic                        ctrl_ext_close_valid,
+    output hd_buf_t                     ctrl_ext_close_buf,
+    output job_rec_t                    ctrl_ext_close_rec,
+    output logic                        ctrl_crc_final_valid,
+    output hd_buf_t                     ctrl_crc_final_buf,
+    output logic                        ctrl_crc_final_second_pass
 );
+
+  localparam int unsigned WIN_LOG2 = $clog2(WINDOW_LEN);
+
+  typedef enum logic [2:0] {
+    STATE_IDLE,
+    STATE_SETUP,
+    STATE_HALF_START,
+    STATE_HALF_RUN,
+    STATE_DECIDE
+  } state_e;
+
+  state_e state_q;
+
+  // NEXT JOB, TAKEN FROM THE LOADER WHILE THE CURRENT ONE DECODES
+  logic next_valid_q;
+  slot_t next_slot_q;
+  side_t next_side_q;
+  job_cfg_t next_cfg;
+  desc_t next_desc;
+  log2p_t next_log2p;
+  blk_len_t next_seg_len;
+  blk_len_t next_seg_rem;
+  logic next_take;
+  logic next_aborted;
+
+  // CURRENT JOB
+  job_cfg_t job_cfg_q;
+  hd_buf_t alloc_buf_q;
+  half_count_t half_q;
+  half_count_t half_last;
+  logic half_interleaved;
+  logic done_seen_q;
+  logic agree_q;
+  logic crc_seen_q;
+  logic crc_pass_q;
+  logic job_aborted;
+  logic job_start_fire;
+  logic half_start_fire;
+  logic decide_fire;
+  logic abort_fire;
+  logic stop_crc;
+  logic stop_agree;
+  logic stop_limit;
+  logic result_ready;
+  stop_reason_e stop_reason;
+  job_rec_t rec_base;
+
+  // NEXT JOB GEOMETRY
+  assign next_desc = regs_slot_desc[next_slot_q];
+  assign next_log2p = select_log2p(next_desc.k);
+  assign next_seg_len = next_desc.k >> next_log2p;
+  assign next_seg_rem = next_seg_len & blk_len_t'(WINDOW_LEN - 1);
+  assign next_aborted = regs_slot_abort[next_slot_q];
+
+  always_comb begin
+    next_cfg = '0;
+    next_cfg.slot = next_slot_q;
+    next_cfg.desc = next_desc;
+    next_cfg.log2p = next_log2p;
+    next_cfg.seg_len = next_seg_len;
+    next_cfg.last_step = step_t'((next_seg_len >> 1) - 1'b1);
+    next_cfg.num_win = win_t'((next_seg_len + blk_len_t'(WINDOW_LEN - 1)) >> WIN_LOG2);
+    next_cfg.last_win_steps = (next_seg_rem == '0) ? (WIN_STEP_WIDTH + 1)'(WIN_STEPS)
+                                                  : (WIN_STEP_WIDTH + 1)'(next_seg_rem >> 1);
+    next_cfg.side = next_side_q;
+    next_cfg.hd_buf = alloc_buf_q;
+  end
+
+  // HAND-OVER
+  assign ctrl_loader_job_ready = !next_valid_q;
+  assign next_take = loader_ctrl_job_valid && ctrl_loader_job_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_slot_q  <= '0;
+      next_side_q  <= 1'b0;
+    end else begin
+      if (next_take) begin
+        next_valid_q <= 1'b1;
+        next_slot_q  <= loader_ctrl_job_slot;
+        next_side_q  <= loader_ctrl_job_side;
+      end else if ((state_q == STATE_IDLE) && next_valid_q
+                   && (next_aborted || (ext_buf_state[alloc_buf_q] == HD_FREE))) begin
+        next_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // JOB START
+  assign job_start_fire = (state_q == STATE_IDLE) && next_valid_q && !next_aborted
+                          && (ext_buf_state[alloc_buf_q] == HD_FREE);
+
+  // HALF SEQUENCING
+  assign half_interleaved = half_q[0];
+  assign half_last = half_count_t'({job_cfg_q.desc.iter_m1, 1'b1});
+  assign job_aborted = regs_slot_abort[job_cfg_q.slot];
+  assign half_start_fire = (state_q == STATE_HALF_START) && !job_aborted
+                           && (agu_ctrl_ready || !half_interleaved);
+  assign result_ready = done_seen_q && (crc_seen_q || half_interleaved);
+
+  // DECISION
+  assign stop_crc = job_cfg_q.desc.stop_crc_en && !half_interleaved && crc_pass_q;
+  assign stop_agree = job_cfg_q.desc.stop_agree_en && (half_q != '0) && agree_q;
+  assign stop_limit = (half_q == half_last);
+
+  always_comb begin
+    if (stop_crc) begin
+      stop_reason = STOP_CRC;
+    end else if (stop_agree) begin
+      stop_reason = STOP_AGREE;
+    end else begin
+      stop_reason = STOP_LIMIT;
+    end
+  end
+
+  // The abort flag is sampled before the decision, so an abort that is
+  // already visible wins and a later one is excluded by the ring.
+  assign abort_fire = job_aborted && ((state_q == STATE_SETUP) || (state_q == STATE_HALF_START)
+                                      || (state_q == STATE_HALF_RUN)
+                                      || (state_q == STATE_DECIDE));
+  assign decide_fire = (state_q == STATE_DECIDE) && !job_aborted
+                       && (stop_crc || stop_agree || stop_limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= STATE_IDLE;
+      half_q <= '0;
+      done_seen_q <= 1'b0;
+      agree_q <= 1'b0;
+      crc_seen_q <= 1'b0;
+      crc_pass_q <= 1'b0;
+      alloc_buf_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        STATE_IDLE: begin
+          if (job_start_fire) begin
+            state_q <= STATE_SETUP;
+            alloc_buf_q <= !alloc_buf_q;
+            half_q <= '0;
+          end
+        end
+
+        STATE_SETUP: begin
+          if (abort_fire) begin
+            state_q <= STATE_IDLE;
+          end else if (!ctrl_job_start && agu_ctrl_ready && crc_ctrl_ready) begin
+            // The units lower their ready flags one cycle after the job start.
+            state_q <= STATE_HALF_START;
+          end
+        end
+
+        STATE_HALF_START: begin
+          if (abort_fire) begin
+            state_q <= STATE_IDLE;
+          end else if (half_start_fire) begin
+            state_q <= STATE_HALF_RUN;
+            done_seen_q <= 1'b0;
+            crc_seen_q <= 1'b0;
+          end
+        end
+
+        STATE_HALF_RUN: begin
+          if (abort_fire) begin
+            state_q <= STATE_IDLE;
+          end else begin
+            if (ext_ctrl_half_done) begin
+              done_seen_q <= 1'b1;
+              agree_q <= ext_ctrl_agree;
+            end
+            if (crc_ctrl_result_valid) begin
+              crc_seen_q <= 1'b1;
+              crc_pass_q <= crc_ctrl_pass;
+            end
+            if (result_ready) begin
+              state_q <= STATE_DECIDE;
+            end
+          end
+        end
+
+        STATE_DECIDE: begin
+          if (abort_fire || decide_fire) begin
+            state_q <= STATE_IDLE;
+          end else begin
+            state_q <= STATE_HALF_START;
+            half_q  <= half_q + 1'b1;
+          end
+        end
+
+        default: begin
+          state_q <= STATE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // JOB CONFIGURATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_cfg_q <= '0;
+    end else if (job_start_fire) begin
+      job_cfg_q <= next_cfg;
+    end
+  end
+
+  // HALF CONFIGURATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_half_cfg <= '0;
+    end else if (half_start_fire) begin
+      ctrl_half_cfg.half <= half_q;
+      ctrl_half_cfg.interleaved <= half_q[0];
+      ctrl_half_cfg.first_half <= (half_q == '0);
+      ctrl_half_cfg.first_of_code <= (half_q[HALF_WIDTH-1:1] == '0);
+      ctrl_half_cfg.nii_sel <= half_q[1];
+    end
+  end
+
+  // STROBES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_job_start <= 1'b0;
+      ctrl_half_start <= 1'b0;
+      ctrl_dp_flush <= 1'b0;
+      ctrl_regs_decide_valid <= 1'b0;
+      ctrl_regs_half_done <= 1'b0;
+    end else begin
+      ctrl_job_start <= job_start_fire;
+      ctrl_half_start <= half_start_fire;
+      ctrl_dp_flush <= abort_fire;
+      ctrl_regs_decide_valid <= decide_fire;
+      ctrl_regs_half_done <= (state_q == STATE_HALF_RUN) && result_ready && !job_aborted;
+    end
+  end
+
+  assign ctrl_job_cfg = job_cfg_q;
+  assign ctrl_regs_decide_slot = job_cfg_q.slot;
+
+  // BUFFER RECORD
+  always_comb begin
+    rec_base = '0;
+    rec_base.slot = job_cfg_q.slot;
+    rec_base.tag = job_cfg_q.desc.tag;
+    rec_base.k = job_cfg_q.desc.k;
+    rec_base.log2p = job_cfg_q.log2p;
+    rec_base.seg_len = job_cfg_q.seg_len;
+    rec_base.crc_poly = job_cfg_q.desc.crc_poly;
+  end
+
+  // BUFFER ALLOCATION AND CLOSE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_ext_alloc_valid <= 1'b0;
+      ctrl_ext_alloc_buf <= 1'b0;
+      ctrl_ext_alloc_rec <= '0;
+      ctrl_ext_close_valid <= 1'b0;
+      ctrl_ext_close_buf <= 1'b0;
+      ctrl_ext_close_rec <= '0;
+      ctrl_crc_final_valid <= 1'b0;
+      ctrl_crc_final_buf <= 1'b0;
+      ctrl_crc_final_second_pass <= 1'b0;
+    end else begin
+      ctrl_ext_alloc_valid <= job_start_fire;
+      ctrl_ext_close_valid <= decide_fire || abort_fire;
+      ctrl_crc_final_valid <= decide_fire;
+      if (job_start_fire) begin
+        ctrl_ext_alloc_buf <= alloc_buf_q;
+        ctrl_ext_alloc_rec <= '0;
+        ctrl_ext_alloc_rec.slot <= next_cfg.slot;
+        ctrl_ext_alloc_rec.tag <= next_cfg.desc.tag;
+        ctrl_ext_alloc_rec.k <= next_cfg.desc.k;
+        ctrl_ext_alloc_rec.log2p <= next_cfg.log2p;
+        ctrl_ext_alloc_rec.seg_len <= next_cfg.seg_len;
+        ctrl_ext_alloc_rec.crc_poly <= next_cfg.desc.crc_poly;
+      end
+      if (decide_fire || abort_fire) begin
+        ctrl_ext_close_buf <= job_cfg_q.hd_buf;
+        ctrl_ext_close_rec <= rec_base;
+        ctrl_ext_close_rec.last_interleaved <= half_interleaved;
+        ctrl_ext_close_rec.aborted <= abort_fire;
+        ctrl_ext_close_rec.stop <= abort_fire ? STOP_NONE : stop_reason;
+        ctrl_ext_close_rec.halves <= (abort_fire && (state_q != STATE_DECIDE)) ? half_q
+                                                                             : half_q + 1'b1;
+      end
+      if (decide_fire) begin
+        ctrl_crc_final_buf <= job_cfg_q.hd_buf;
+        ctrl_crc_final_second_pass <= half_interleaved;
+      end
+    end
+  end
+
+  // SIDE RELEASE AND DIRECT FINISH OF ABORTED LOADED JOBS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_loader_release_valid <= 1'b0;
+      ctrl_loader_release_side <= 1'b0;
+      ctrl_regs_finish_valid <= 1'b0;
+      ctrl_regs_finish <= '0;
+    end else begin
+      ctrl_loader_release_valid <= decide_fire || abort_fire
+                                   || ((state_q == STATE_IDLE) && next_valid_q && next_aborted);
+      if (decide_fire || abort_fire) begin
+        ctrl_loader_release_side <= job_cfg_q.side;
+      end else begin
+        ctrl_loader_release_side <= next_side_q;
+      end
+      ctrl_regs_finish_valid <= (state_q == STATE_IDLE) && next_valid_q && next_aborted;
+      ctrl_regs_finish.slot <= next_slot_q;
+      ctrl_regs_finish.status <= STATUS_ABORTED;
+      ctrl_regs_finish.halves <= '0;
+      ctrl_regs_finish.crc_pass <= 1'b0;
+      ctrl_regs_finish.stop <= STOP_NONE;
+    end
+  end
 
 endmodule

@@ -128,7 +128,7 @@ package htd_pkg;
     blk_len_t              k;
     blk_len_t              f1;
     blk_len_t              f2;
-    crc_t                  crc_poly;  // x^24 implied
+    crc_t                  crc_poly;       // x^24 implied
     logic [ITER_WIDTH-1:0] iter_m1;
     logic                  stop_crc_en;
     logic                  stop_agree_en;
@@ -154,15 +154,15 @@ package htd_pkg;
 
   // PER-JOB CONFIGURATION, FIXED AT JOB SETUP
   typedef struct packed {
-    slot_t    slot;
-    desc_t    desc;
-    log2p_t   log2p;
-    blk_len_t seg_len;        // M = K / P
-    step_t    last_step;      // L - 1, radix-4 steps per lane minus one
-    win_t     num_win;        // windows per lane
+    slot_t                   slot;
+    desc_t                   desc;
+    log2p_t                  log2p;
+    blk_len_t                seg_len;         // M = K / P
+    step_t                   last_step;       // L - 1, radix-4 steps per lane minus one
+    win_t                    num_win;         // windows per lane
     logic [WIN_STEP_WIDTH:0] last_win_steps;  // radix-4 steps in the last window
-    side_t    side;
-    hd_buf_t  hd_buf;
+    side_t                   side;
+    hd_buf_t                 hd_buf;
   } job_cfg_t;
 
   // PER-HALF CONFIGURATION
@@ -196,11 +196,11 @@ package htd_pkg;
 
   // AGU ISSUE, ONE RADIX-4 STEP OF EVERY LANE
   typedef struct packed {
-    logic                        valid;
-    logic                        last;
-    step_t                       step;
-    row_t                        row_even;
-    row_t                        row_odd;
+    logic                                valid;
+    logic                                last;
+    step_t                               step;
+    row_t                                row_even;
+    row_t                                row_odd;
     logic [NUM_SISO-1:0][LANE_WIDTH-1:0] bank_even;  // bank read by each lane
     logic [NUM_SISO-1:0][LANE_WIDTH-1:0] bank_odd;
   } agu_issue_t;
@@ -233,11 +233,11 @@ package htd_pkg;
   } siso_lane_out_t;
 
   typedef struct packed {
-    logic                              valid;
-    logic                              last;
-    step_t                             step;
-    logic                              win_end;  // last output of a window
-    siso_lane_out_t [NUM_SISO-1:0]     lane;
+    logic                          valid;
+    logic                          last;
+    step_t                         step;
+    logic                          win_end;  // last output of a window
+    siso_lane_out_t [NUM_SISO-1:0] lane;
   } siso_out_t;
 
   // WRITE-BACK REQUEST TO THE EXTRINSIC MEMORY
@@ -257,10 +257,10 @@ package htd_pkg;
   } ext_pair_t;
 
   typedef struct packed {
-    logic                      valid;
-    logic                      last;
-    step_t                     step;
-    ext_pair_t [NUM_SISO-1:0]  lane;
+    logic                     valid;
+    logic                     last;
+    step_t                    step;
+    ext_pair_t [NUM_SISO-1:0] lane;
   } lane_read_t;
 
   // PARALLELISM RULE

@@ -1,21 +1,21 @@
 // One-read one-write RAM wrapper with bit write mask and registered read data.
 
 module htd_ram_1r1w #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic                  clk,
-  input  logic                  write_en,
-  input  logic [ADDR_WIDTH-1:0] write_addr,
-  input  logic [WIDTH-1:0]      write_data,
-  input  logic [WIDTH-1:0]      write_mask,
-  input  logic                  read_en,
-  input  logic [ADDR_WIDTH-1:0] read_addr,
-  output logic [WIDTH-1:0]      read_data
+    input  logic                  clk,
+    input  logic                  write_en,
+    input  logic [ADDR_WIDTH-1:0] write_addr,
+    input  logic [     WIDTH-1:0] write_data,
+    input  logic [     WIDTH-1:0] write_mask,
+    input  logic                  read_en,
+    input  logic [ADDR_WIDTH-1:0] read_addr,
+    output logic [     WIDTH-1:0] read_data
 );
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   // Contents are not reset; every location is written in a job before it is read.
   always_ff @(posedge clk) begin

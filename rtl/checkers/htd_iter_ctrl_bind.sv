@@ -1,0 +1,21 @@
+bind htd_iter_ctrl htd_iter_ctrl_checker u_iter_ctrl_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .loader_ctrl_job_valid (loader_ctrl_job_valid),
+    .ctrl_loader_job_ready (ctrl_loader_job_ready),
+    .loader_ctrl_job_slot  (loader_ctrl_job_slot),
+    .loader_ctrl_job_side  (loader_ctrl_job_side),
+    .ctrl_job_cfg          (ctrl_job_cfg),
+    .ctrl_job_start        (ctrl_job_start),
+    .ctrl_half_cfg         (ctrl_half_cfg),
+    .ctrl_half_start       (ctrl_half_start),
+    .ctrl_dp_flush         (ctrl_dp_flush),
+    .ext_ctrl_half_done    (ext_ctrl_half_done),
+    .ctrl_regs_decide_valid(ctrl_regs_decide_valid),
+    .ext_buf_state         (ext_buf_state),
+    .ctrl_ext_alloc_valid  (ctrl_ext_alloc_valid),
+    .ctrl_ext_alloc_buf    (ctrl_ext_alloc_buf),
+    .ctrl_ext_close_valid  (ctrl_ext_close_valid),
+    .ctrl_ext_close_buf    (ctrl_ext_close_buf),
+    .ctrl_crc_final_valid  (ctrl_crc_final_valid)
+);

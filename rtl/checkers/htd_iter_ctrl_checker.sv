@@ -1,0 +1,99 @@
+// Assertions on the half-iteration sequencing of the iteration controller.
+
+module htd_iter_ctrl_checker
+  import htd_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        loader_ctrl_job_valid,
+    input logic                        ctrl_loader_job_ready,
+    input slot_t                       loader_ctrl_job_slot,
+    input side_t                       loader_ctrl_job_side,
+    input job_cfg_t                    ctrl_job_cfg,
+    input logic                        ctrl_job_start,
+    input half_cfg_t                   ctrl_half_cfg,
+    input logic                        ctrl_half_start,
+    input logic                        ctrl_dp_flush,
+    input logic                        ext_ctrl_half_done,
+    input logic                        ctrl_regs_decide_valid,
+    input hd_state_e [NUM_HD_BUFS-1:0] ext_buf_state,
+    input logic                        ctrl_ext_alloc_valid,
+    input hd_buf_t                     ctrl_ext_alloc_buf,
+    input logic                        ctrl_ext_close_valid,
+    input hd_buf_t                     ctrl_ext_close_buf,
+    input logic                        ctrl_crc_final_valid,
+    input logic                        ctrl_loader_release_valid
+);
+
+  logic half_running_q;
+  logic decided_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_running_q <= 1'b0;
+      decided_q <= 1'b0;
+    end else begin
+      if (ctrl_half_start) begin
+        half_running_q <= 1'b1;
+      end else if (ext_ctrl_half_done || ctrl_dp_flush) begin
+        half_running_q <= 1'b0;
+      end
+      if (ctrl_job_start) begin
+        decided_q <= 1'b0;
+      end else if (ctrl_regs_decide_valid) begin
+        decided_q <= 1'b1;
+      end
+    end
+  end
+
+  // SEQUENCING
+  half_start_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_half_start |-> !half_running_q);
+
+  job_start_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_job_start |-> !half_running_q);
+
+  half_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_half_start |-> (ctrl_half_cfg.half <= half_count_t'({ctrl_job_cfg.desc.iter_m1, 1'b1})));
+
+  decide_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_regs_decide_valid |-> !decided_q);
+
+  no_half_after_decision_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_half_start |-> !decided_q);
+
+  // CONFIGURATION STABILITY
+  job_cfg_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctrl_job_cfg != $past(
+      ctrl_job_cfg
+  )) |-> ctrl_job_start);
+
+  half_cfg_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctrl_half_cfg != $past(
+      ctrl_half_cfg
+  )) |-> ctrl_half_start);
+
+  // BUFFER OWNERSHIP
+  alloc_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_ext_alloc_valid |-> (ext_buf_state[ctrl_ext_alloc_buf] == HD_FREE));
+
+  close_decoding_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_ext_close_valid |-> (ext_buf_state[ctrl_ext_close_buf] == HD_DECODE));
+
+  final_with_close_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_crc_final_valid |-> ctrl_ext_close_valid);
+
+  // HAND-OVER
+  handover_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (loader_ctrl_job_valid && !ctrl_loader_job_ready) |=>
+      (loader_ctrl_job_valid && $stable(
+      loader_ctrl_job_slot
+  ) && $stable(
+      loader_ctrl_job_side
+  )));
+
+endmodule

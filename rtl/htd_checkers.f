@@ -1,0 +1,6 @@
+rtl/checkers/htd_iter_ctrl_checker.sv
+rtl/checkers/htd_iter_ctrl_bind.sv
+rtl/checkers/htd_ext_mem_checker.sv
+rtl/checkers/htd_ext_mem_bind.sv
+rtl/checkers/htd_output_checker.sv
+rtl/checkers/htd_output_bind.sv
