@@ -4,6 +4,10 @@ rtl/htd_ram_1rw.sv
 rtl/htd_ram_1r1w.sv
 rtl/htd_fifo.sv
 rtl/htd_regs.sv
+rtl/htd_llr_walker.sv
+rtl/htd_llr_place.sv
+rtl/htd_llr_rows.sv
+rtl/htd_chan_buf.sv
 rtl/htd_llr_loader.sv
 rtl/htd_iter_ctrl.sv
 rtl/htd_qpp_agu.sv

@@ -4,3 +4,5 @@ rtl/checkers/htd_ext_mem_checker.sv
 rtl/checkers/htd_ext_mem_bind.sv
 rtl/checkers/htd_output_checker.sv
 rtl/checkers/htd_output_bind.sv
+rtl/checkers/htd_llr_loader_checker.sv
+rtl/checkers/htd_llr_loader_bind.sv

@@ -1,0 +1,138 @@
+// Unit testbench top of the LLR loader with flat ports for the C++ harness.
+
+module htd_llr_loader_tb
+  import htd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // BUILD CONSTANTS
+    output logic [7:0] cfg_num_siso,
+    output logic [7:0] cfg_llr_width,
+
+    // AXI4-STREAM INPUT
+    input  logic                     llr_tvalid,
+    output logic                     llr_tready,
+    input  logic [IN_DATA_WIDTH-1:0] llr_tdata,
+    input  logic [IN_USER_WIDTH-1:0] llr_tuser,
+    input  logic                     llr_tlast,
+
+    // JOB RING
+    input  tag_t                          slot_tag       [QUEUE_DEPTH],
+    input  blk_len_t                      slot_k         [QUEUE_DEPTH],
+    input  logic        [QUEUE_DEPTH-1:0] slot_done,
+    input  logic        [QUEUE_DEPTH-1:0] slot_abort,
+    input  qptr_t                         q_tail,
+    input  logic        [           31:0] noise,
+    output logic                          finish_valid,
+    output slot_t                         finish_slot,
+    output logic        [            1:0] finish_status,
+    output half_count_t                   finish_halves,
+    output logic                          finish_crc_pass,
+    output logic        [            1:0] finish_stop,
+    output logic                          reserve_valid,
+    output tag_t                          reserve_tag,
+    output logic                          reserve_clear,
+    output logic                          unknown_packet,
+
+    // HAND-OVER
+    output logic  job_valid,
+    output slot_t job_slot,
+    output side_t job_side,
+    input  logic  job_ready,
+    input  logic  release_valid,
+    input  side_t release_side,
+
+    // CHANNEL READ
+    input  side_t cfg_side,
+    input  logic  half_first,
+    input  logic  half_interleaved,
+    input  logic  dp_flush,
+    input  logic  issue_valid,
+    input  step_t issue_step,
+    output llr_t  chan_sys_even   [ NUM_SISO],
+    output llr_t  chan_sys_odd    [ NUM_SISO],
+    output llr_t  chan_par_even   [ NUM_SISO],
+    output llr_t  chan_par_odd    [ NUM_SISO],
+    output llr_t  tail            [TAIL_LLRS]
+);
+
+  desc_t [QUEUE_DEPTH-1:0] regs_slot_desc;
+  finish_t loader_regs_finish;
+  job_cfg_t ctrl_job_cfg;
+  half_cfg_t ctrl_half_cfg;
+  agu_issue_t agu_issue;
+  chan_pair_t [NUM_SISO-1:0] loader_siso_chan;
+  llr_t [TAIL_LLRS-1:0] loader_siso_tail;
+
+  assign cfg_num_siso  = 8'(NUM_SISO);
+  assign cfg_llr_width = 8'(LLR_WIDTH);
+
+  // Fields the loader does not use carry noise.
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      regs_slot_desc[i] = desc_t'({$bits(desc_t) / 32 + 1{noise}});
+      regs_slot_desc[i].tag = slot_tag[i];
+      regs_slot_desc[i].k = slot_k[i];
+    end
+    ctrl_job_cfg = job_cfg_t'({$bits(job_cfg_t) / 32 + 1{noise}});
+    ctrl_job_cfg.side = cfg_side;
+    ctrl_half_cfg = half_cfg_t'(noise);
+    ctrl_half_cfg.first_half = half_first;
+    ctrl_half_cfg.interleaved = half_interleaved;
+    agu_issue = agu_issue_t'({$bits(agu_issue_t) / 32 + 1{noise}});
+    agu_issue.valid = issue_valid;
+    agu_issue.step = issue_step;
+  end
+
+  htd_llr_loader u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .llr_tvalid                (llr_tvalid),
+      .llr_tready                (llr_tready),
+      .llr_tdata                 (llr_tdata),
+      .llr_tuser                 (llr_tuser),
+      .llr_tlast                 (llr_tlast),
+      .regs_slot_desc            (regs_slot_desc),
+      .regs_slot_done            (slot_done),
+      .regs_slot_abort           (slot_abort),
+      .regs_q_tail               (q_tail),
+      .loader_regs_finish_valid  (finish_valid),
+      .loader_regs_finish        (loader_regs_finish),
+      .loader_regs_reserve_valid (reserve_valid),
+      .loader_regs_reserve_tag   (reserve_tag),
+      .loader_regs_reserve_clear (reserve_clear),
+      .loader_regs_unknown_packet(unknown_packet),
+      .loader_ctrl_job_valid     (job_valid),
+      .loader_ctrl_job_slot      (job_slot),
+      .loader_ctrl_job_side      (job_side),
+      .ctrl_loader_job_ready     (job_ready),
+      .ctrl_loader_release_valid (release_valid),
+      .ctrl_loader_release_side  (release_side),
+      .ctrl_job_cfg              (ctrl_job_cfg),
+      .ctrl_half_cfg             (ctrl_half_cfg),
+      .ctrl_dp_flush             (dp_flush),
+      .agu_issue                 (agu_issue),
+      .loader_siso_chan          (loader_siso_chan),
+      .loader_siso_tail          (loader_siso_tail)
+  );
+
+  assign finish_slot = loader_regs_finish.slot;
+  assign finish_status = loader_regs_finish.status;
+  assign finish_halves = loader_regs_finish.halves;
+  assign finish_crc_pass = loader_regs_finish.crc_pass;
+  assign finish_stop = loader_regs_finish.stop;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_SISO; p++) begin
+      chan_sys_even[p] = loader_siso_chan[p].sys_even;
+      chan_sys_odd[p]  = loader_siso_chan[p].sys_odd;
+      chan_par_even[p] = loader_siso_chan[p].par_even;
+      chan_par_odd[p]  = loader_siso_chan[p].par_odd;
+    end
+    for (int unsigned i = 0; i < TAIL_LLRS; i++) begin
+      tail[i] = loader_siso_tail[i];
+    end
+  end
+
+endmodule

@@ -1,0 +1,996 @@
+// Unit testbench of htd_llr_loader: ring view, stream driver and decode-side reader.
+
+#include <array>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vhtd_llr_loader_tb.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kSlots = 16;
+constexpr int kBeatLlrs = 32;
+constexpr int kTailLlrs = 12;
+
+enum Status { kOk = 0, kRejected = 1, kInputError = 2, kAborted = 3 };
+
+struct Job {
+  int id = 0;
+  int tag = 0;
+  int k = 0;
+  bool rejected = false;
+  int slot = -1;
+  int p = 1;
+  int m = 0;
+  std::array<std::vector<int>, 3> plane;
+  std::array<int, kTailLlrs> tail{};
+};
+
+struct Beat {
+  std::array<int, kBeatLlrs> llr{};
+  bool sop = false;
+  int tag = 0;
+  bool last = false;
+};
+
+struct Check {
+  uint64_t due = 0;
+  uint64_t issued = 0;
+  const Job* job = nullptr;
+  bool first = false;
+  bool interleaved = false;
+  int step = 0;
+};
+
+struct Taken {
+  Job* job = nullptr;
+  int side = 0;
+};
+
+struct Half {
+  bool first;
+  bool interleaved;
+};
+
+// LTE block sizes
+std::vector<int> LteSizes() {
+  std::vector<int> sizes;
+  for (int k = 40; k <= 512; k += 8) sizes.push_back(k);
+  for (int k = 528; k <= 1024; k += 16) sizes.push_back(k);
+  for (int k = 1056; k <= 2048; k += 32) sizes.push_back(k);
+  for (int k = 2112; k <= 6144; k += 64) sizes.push_back(k);
+  return sizes;
+}
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->fatalOnError(false);
+    context_->errorLimit(1000000);
+    top_ = std::make_unique<Vhtd_llr_loader_tb>(context_.get());
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->eval();
+    num_siso_ = top_->cfg_num_siso;
+    llr_width_ = top_->cfg_llr_width;
+  }
+
+  ~Bench() { top_->final(); }
+
+  // TEST RESULT
+  int errors() const { return errors_; }
+  bool assertions_failed() const { return context_->errorCount() != 0 || context_->gotError(); }
+
+  void Fail(const char* format, ...) {
+    ++errors_;
+    if (errors_ > 20) return;
+    va_list args;
+    va_start(args, format);
+    std::printf("  error at cycle %llu: ", static_cast<unsigned long long>(cycle_));
+    std::vprintf(format, args);
+    std::printf("\n");
+    va_end(args);
+  }
+
+  void Expect(bool condition, const char* what) {
+    if (!condition) Fail("%s", what);
+  }
+
+  // RANDOM
+  int Random(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+  bool Chance(int percent) { return Random(0, 99) < percent; }
+
+  int RandomLlr() {
+    int low = -(1 << (llr_width_ - 1));
+    int high = (1 << (llr_width_ - 1)) - 1;
+    return Chance(5) ? low : Random(low, high);
+  }
+
+  int Saturate(int value) const {
+    int max = (1 << (llr_width_ - 1)) - 1;
+    return value < -max ? -max : value;
+  }
+
+  int RandomK() {
+    static const std::vector<int> sizes = LteSizes();
+    return sizes[Random(0, static_cast<int>(sizes.size()) - 1)];
+  }
+
+  // JOBS AND PACKETS
+  Job* NewJob(int tag, int k, bool rejected = false) {
+    auto job = std::make_unique<Job>();
+    job->id = static_cast<int>(jobs_.size());
+    job->tag = tag;
+    job->k = k;
+    job->rejected = rejected;
+    // Largest power of two P up to S with K/P even and at least 32.
+    job->p = 1;
+    for (int p = 2; p <= num_siso_; p *= 2) {
+      if (k % p == 0 && (k / p) % 2 == 0 && k / p >= 32) job->p = p;
+    }
+    job->m = k / job->p;
+    for (auto& plane : job->plane) {
+      plane.resize(k);
+      for (int& value : plane) value = RandomLlr();
+    }
+    for (int& value : job->tail) value = RandomLlr();
+    jobs_.push_back(std::move(job));
+    return jobs_.back().get();
+  }
+
+  int PacketBeats(const Job* job) const { return 3 * ((job->k + 31) / 32) + 1; }
+
+  std::vector<Beat> Packet(const Job* job) {
+    std::vector<Beat> beats;
+    int per_plane = (job->k + 31) / 32;
+    for (int pl = 0; pl < 3; ++pl) {
+      for (int n = 0; n < per_plane; ++n) {
+        Beat beat;
+        for (int j = 0; j < kBeatLlrs; ++j) {
+          int e = 32 * n + j;
+          beat.llr[j] = e < job->k ? job->plane[pl][e] : RandomLlr();
+        }
+        beat.tag = job->tag;
+        beats.push_back(beat);
+      }
+    }
+    Beat tail;
+    for (int j = 0; j < kBeatLlrs; ++j) tail.llr[j] = j < kTailLlrs ? job->tail[j] : RandomLlr();
+    tail.tag = job->tag;
+    tail.last = true;
+    beats.push_back(tail);
+    beats.front().sop = true;
+    return beats;
+  }
+
+  Beat JunkBeat(int tag, bool sop, bool last) {
+    Beat beat;
+    for (int& value : beat.llr) value = RandomLlr();
+    beat.tag = tag;
+    beat.sop = sop;
+    beat.last = last;
+    return beat;
+  }
+
+  size_t Pending() const { return stream_.size(); }
+  bool JobValid() const { return top_->job_valid; }
+  bool Ready() const { return top_->llr_tready; }
+
+  void Send(const std::vector<Beat>& beats) {
+    for (const Beat& beat : beats) stream_.push_back(beat);
+  }
+
+  // RING
+  bool RingFull() const { return ((ring_tail_ - ring_head_) & 31) == kSlots; }
+
+  void Push(Job* job) {
+    if (RingFull()) {
+      Fail("test pushes into a full ring");
+      return;
+    }
+    int slot = ring_tail_ & (kSlots - 1);
+    job->slot = slot;
+    ring_job_[slot] = job;
+    ring_tag_[slot] = job->tag;
+    ring_k_[slot] = job->k;
+    ring_done_[slot] = job->rejected;
+    ring_abort_[slot] = false;
+    ring_tail_ = (ring_tail_ + 1) & 31;
+  }
+
+  void Abort(const Job* job) {
+    if (job->slot >= 0 && ring_job_[job->slot] == job && !ring_done_[job->slot]) {
+      ring_abort_[job->slot] = true;
+    }
+  }
+
+  void Retire() {
+    while (ring_head_ != ring_tail_ && ring_done_[ring_head_ & (kSlots - 1)]) {
+      int slot = ring_head_ & (kSlots - 1);
+      ring_job_[slot] = nullptr;
+      ring_head_ = (ring_head_ + 1) & 31;
+    }
+  }
+
+  // RESET
+  void Reset(int cycles) {
+    top_->rst_n = 0;
+    for (int i = 0; i < cycles; ++i) Cycle();
+    top_->rst_n = 1;
+  }
+
+  void ResetRing() {
+    ring_head_ = 0;
+    ring_tail_ = 0;
+    for (int i = 0; i < kSlots; ++i) {
+      ring_job_[i] = nullptr;
+      ring_tag_[i] = 0;
+      ring_k_[i] = 0;
+      ring_done_[i] = false;
+      ring_abort_[i] = false;
+    }
+    taken_.clear();
+    checks_.clear();
+    active_ = false;
+    next_side_ = 0;
+  }
+
+  // STIMULUS POLICY
+  int gap_percent_ = 0;
+  int take_percent_ = 100;
+  bool take_blocked_ = false;
+  bool flush_test_ = false;
+  std::vector<Half> halves_ = {{true, false}, {false, true}, {false, false}};
+
+  // OBSERVED EVENTS
+  std::vector<std::pair<int, int>> finishes_;  // slot, status
+  std::vector<int> reserves_;
+  std::vector<std::pair<int, int>> handovers_;  // job id, side
+  int unknowns_ = 0;
+  int clears_ = 0;
+  uint64_t accepted_ = 0;
+  std::vector<uint64_t> accept_cycles_;
+  std::vector<std::function<bool()>> triggers_;  // removed once they return true
+
+  uint64_t cycle() const { return cycle_; }
+  bool StreamIdle() const { return stream_.empty() && !stream_valid_; }
+  bool ReaderIdle() const { return taken_.empty() && !active_ && checks_.empty(); }
+
+  // One clock cycle: drive, settle, sample, clock edge.
+  void Cycle() {
+    Drive();
+    top_->eval();
+    Sample();
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    ++cycle_;
+    context_->timeInc(1);
+    for (int slot : finished_now_) ring_done_[slot] = true;
+    finished_now_.clear();
+    Retire();
+    for (size_t i = 0; i < triggers_.size();) {
+      if (triggers_[i]()) {
+        triggers_.erase(triggers_.begin() + static_cast<long>(i));
+      } else {
+        ++i;
+      }
+    }
+  }
+
+  bool RunUntil(const std::function<bool()>& done, int limit) {
+    for (int i = 0; i < limit; ++i) {
+      if (done()) return true;
+      Cycle();
+    }
+    Fail("timeout after %d cycles", limit);
+    return false;
+  }
+
+  // Runs until the stream is sent, every loaded job is read back and nothing
+  // has happened for a while.
+  void Drain(int limit = 400000) {
+    int quiet = 0;
+    uint64_t seen = accepted_;
+    for (int i = 0; i < limit; ++i) {
+      bool idle = StreamIdle() && ReaderIdle() && !top_->job_valid && accepted_ == seen;
+      quiet = idle ? quiet + 1 : 0;
+      seen = accepted_;
+      if (quiet == 64) return;
+      Cycle();
+    }
+    Fail("timeout after %d cycles", limit);
+  }
+
+ private:
+  void SetData(const Beat& beat) {
+    for (int w = 0; w < kDataWords; ++w) data_words_[w] = 0;
+    for (int j = 0; j < kBeatLlrs; ++j) {
+      uint32_t value = static_cast<uint32_t>(beat.llr[j]) & ((1u << llr_width_) - 1);
+      for (int b = 0; b < llr_width_; ++b) {
+        int bit = j * llr_width_ + b;
+        if ((value >> b) & 1u) data_words_[bit / 32] |= 1u << (bit % 32);
+      }
+    }
+    for (int w = 0; w < (kBeatLlrs * llr_width_ + 31) / 32; ++w) top_->llr_tdata[w] = data_words_[w];
+  }
+
+  int Signed(int raw) const {
+    int mask = (1 << llr_width_) - 1;
+    raw &= mask;
+    return raw >= (1 << (llr_width_ - 1)) ? raw - (1 << llr_width_) : raw;
+  }
+
+  void Drive() {
+    // Ring view
+    for (int i = 0; i < kSlots; ++i) {
+      top_->slot_tag[i] = ring_tag_[i];
+      top_->slot_k[i] = ring_k_[i];
+    }
+    uint32_t done = 0;
+    uint32_t abort = 0;
+    for (int i = 0; i < kSlots; ++i) {
+      done |= static_cast<uint32_t>(ring_done_[i]) << i;
+      abort |= static_cast<uint32_t>(ring_abort_[i]) << i;
+    }
+    top_->slot_done = done;
+    top_->slot_abort = abort;
+    top_->q_tail = ring_tail_;
+    top_->noise = static_cast<uint32_t>(rng_());
+
+    // Stream, held until accepted
+    if (!stream_valid_ && !stream_.empty() && !Chance(gap_percent_)) stream_valid_ = true;
+    top_->llr_tvalid = stream_valid_;
+    if (stream_valid_) {
+      const Beat& beat = stream_.front();
+      SetData(beat);
+      top_->llr_tuser = (beat.sop ? 0x100 : 0) | (beat.tag & 0xff);
+      top_->llr_tlast = beat.last;
+    }
+
+    // Controller
+    top_->job_ready = !take_blocked_ && Chance(take_percent_);
+    top_->release_valid = 0;
+    top_->issue_valid = 0;
+    top_->dp_flush = 0;
+    DriveReader();
+  }
+
+  void DriveReader() {
+    if (!active_) {
+      if (taken_.empty()) return;
+      active_ = true;
+      current_ = taken_.front();
+      half_index_ = 0;
+      step_ = 0;
+      gap_ = Random(2, 8);
+      flush_at_ = flush_test_ ? Random(1, current_.job->m / 2) : -1;
+      top_->cfg_side = current_.side;
+    }
+    const Job* job = current_.job;
+    if (gap_ > 0) {
+      --gap_;
+      return;
+    }
+    if (half_index_ == static_cast<int>(halves_.size())) {
+      if (!checks_.empty()) return;
+      top_->release_valid = 1;
+      top_->release_side = current_.side;
+      finished_now_.push_back(job->slot);
+      taken_.pop_front();
+      active_ = false;
+      return;
+    }
+    const Half& half = halves_[half_index_];
+    top_->half_first = half.first;
+    top_->half_interleaved = half.interleaved;
+    if (step_ == flush_at_) {
+      // Stop the half, flush the read pipeline and restart it from step 0.
+      top_->dp_flush = 1;
+      for (size_t i = 0; i < checks_.size();) {
+        if (checks_[i].issued + 1 >= cycle_) {
+          checks_.erase(checks_.begin() + static_cast<long>(i));
+        } else {
+          ++i;
+        }
+      }
+      flush_at_ = -1;
+      step_ = 0;
+      gap_ = Random(1, 4);
+      return;
+    }
+    top_->issue_valid = 1;
+    top_->issue_step = step_;
+    checks_.push_back({cycle_ + 3, cycle_, job, half.first, half.interleaved, step_});
+    ++step_;
+    if (step_ == job->m / 2) {
+      step_ = 0;
+      ++half_index_;
+      gap_ = Random(1, 6);
+    }
+  }
+
+  void Sample() {
+    // Reset behaviour
+    if (!top_->rst_n) {
+      if (top_->llr_tready) Fail("llr_tready high in reset");
+      return;
+    }
+
+    // Stream handshake
+    if (stream_valid_ && top_->llr_tready) {
+      stream_.pop_front();
+      stream_valid_ = false;
+      ++accepted_;
+      accept_cycles_.push_back(cycle_);
+    }
+
+    // Ring events
+    if (top_->finish_valid) {
+      int slot = top_->finish_slot;
+      finishes_.push_back({slot, top_->finish_status});
+      if (top_->finish_halves != 0 || top_->finish_crc_pass || top_->finish_stop != 0) {
+        Fail("finish of slot %d with nonzero halves, CRC or stop", slot);
+      }
+      finished_now_.push_back(slot);
+    }
+    if (top_->reserve_valid) reserves_.push_back(top_->reserve_tag);
+    if (top_->reserve_clear) ++clears_;
+    if (top_->unknown_packet) ++unknowns_;
+
+    // Hand-over
+    if (top_->job_valid && top_->job_ready) {
+      int slot = top_->job_slot;
+      int side = top_->job_side;
+      Job* job = ring_job_[slot];
+      if (job == nullptr) {
+        Fail("hand-over of empty slot %d", slot);
+      } else {
+        handovers_.push_back({job->id, side});
+        taken_.push_back({job, side});
+      }
+      if (side != next_side_) Fail("hand-over on side %d, expected %d", side, next_side_);
+      next_side_ ^= 1;
+    }
+
+    // Tail registers of the side being decoded
+    if (active_) {
+      for (int i = 0; i < kTailLlrs; ++i) {
+        int got = Signed(top_->tail[i]);
+        int want = Saturate(current_.job->tail[i]);
+        if (got != want) {
+          Fail("job %d tail LLR %d is %d, expected %d", current_.job->id, i, got, want);
+          break;
+        }
+      }
+    }
+
+    // Read port
+    while (!checks_.empty() && checks_.front().due == cycle_) {
+      CheckRead(checks_.front());
+      checks_.pop_front();
+    }
+    if (!checks_.empty() && checks_.front().due < cycle_) {
+      Fail("read check missed");
+      checks_.pop_front();
+    }
+  }
+
+  void CheckRead(const Check& check) {
+    const Job* job = check.job;
+    const std::vector<int>& par = job->plane[check.interleaved ? 2 : 1];
+    for (int p = 0; p < job->p; ++p) {
+      int e = p * job->m + 2 * check.step;
+      int got_par_even = Signed(top_->chan_par_even[p]);
+      int got_par_odd = Signed(top_->chan_par_odd[p]);
+      if (got_par_even != Saturate(par[e]) || got_par_odd != Saturate(par[e + 1])) {
+        Fail("job %d K=%d lane %d step %d parity (%d,%d), expected (%d,%d)", job->id, job->k, p,
+             check.step, got_par_even, got_par_odd, Saturate(par[e]), Saturate(par[e + 1]));
+      }
+      if (check.first) {
+        int got_sys_even = Signed(top_->chan_sys_even[p]);
+        int got_sys_odd = Signed(top_->chan_sys_odd[p]);
+        if (got_sys_even != Saturate(job->plane[0][e]) ||
+            got_sys_odd != Saturate(job->plane[0][e + 1])) {
+          Fail("job %d K=%d lane %d step %d systematic (%d,%d), expected (%d,%d)", job->id, job->k,
+               p, check.step, got_sys_even, got_sys_odd, Saturate(job->plane[0][e]),
+               Saturate(job->plane[0][e + 1]));
+        }
+      }
+      ++read_checks_;
+    }
+  }
+
+  static constexpr int kDataWords = 8;
+
+  std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vhtd_llr_loader_tb> top_;
+  int num_siso_ = 16;
+  int llr_width_ = 6;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  std::array<uint32_t, kDataWords> data_words_{};
+  std::vector<std::unique_ptr<Job>> jobs_;
+
+  // Ring model
+  std::array<Job*, kSlots> ring_job_{};
+  std::array<int, kSlots> ring_tag_{};
+  std::array<int, kSlots> ring_k_{};
+  std::array<bool, kSlots> ring_done_{};
+  std::array<bool, kSlots> ring_abort_{};
+  int ring_head_ = 0;
+  int ring_tail_ = 0;
+  std::vector<int> finished_now_;
+
+  // Stream driver
+  std::deque<Beat> stream_;
+  bool stream_valid_ = false;
+
+  // Reader
+  std::deque<Taken> taken_;
+  bool active_ = false;
+  Taken current_;
+  int half_index_ = 0;
+  int step_ = 0;
+  int gap_ = 0;
+  int flush_at_ = -1;
+  std::deque<Check> checks_;
+  int next_side_ = 0;
+
+ public:
+  long read_checks_ = 0;
+};
+
+}  // namespace
+
+namespace {
+
+// EXPECTATIONS
+void ExpectEvents(Bench& bench, const std::vector<std::pair<const Job*, int>>& finishes,
+                  const std::vector<const Job*>& handovers, const std::vector<int>& reserves,
+                  int unknowns, int clears) {
+  if (bench.finishes_.size() != finishes.size()) {
+    bench.Fail("%zu finishes, expected %zu", bench.finishes_.size(), finishes.size());
+  } else {
+    for (size_t i = 0; i < finishes.size(); ++i) {
+      if (bench.finishes_[i].first != finishes[i].first->slot ||
+          bench.finishes_[i].second != finishes[i].second) {
+        bench.Fail("finish %zu is slot %d status %d, expected slot %d status %d", i,
+                   bench.finishes_[i].first, bench.finishes_[i].second, finishes[i].first->slot,
+                   finishes[i].second);
+      }
+    }
+  }
+  if (bench.handovers_.size() != handovers.size()) {
+    bench.Fail("%zu hand-overs, expected %zu", bench.handovers_.size(), handovers.size());
+  } else {
+    for (size_t i = 0; i < handovers.size(); ++i) {
+      if (bench.handovers_[i].first != handovers[i]->id) {
+        bench.Fail("hand-over %zu is job %d, expected job %d", i, bench.handovers_[i].first,
+                   handovers[i]->id);
+      }
+    }
+  }
+  if (bench.reserves_ != reserves) {
+    bench.Fail("%zu reservations, expected %zu", bench.reserves_.size(), reserves.size());
+  }
+  if (bench.unknowns_ != unknowns) {
+    bench.Fail("%d unknown-packet pulses, expected %d", bench.unknowns_, unknowns);
+  }
+  if (bench.clears_ != clears) {
+    bench.Fail("%d reservation clears, expected %d", bench.clears_, clears);
+  }
+}
+
+// Pushes the jobs in order as ring slots become free.
+void PushWhenFree(Bench& bench, std::vector<Job*> jobs) {
+  auto queue = std::make_shared<std::deque<Job*>>(jobs.begin(), jobs.end());
+  auto push = [&bench, queue] {
+    while (!queue->empty() && !bench.RingFull()) {
+      bench.Push(queue->front());
+      queue->pop_front();
+    }
+    return queue->empty();
+  };
+  if (!push()) bench.triggers_.push_back(push);
+}
+
+void Trigger(Bench& bench, std::function<bool()> condition, std::function<void()> action) {
+  bench.triggers_.push_back([condition, action] {
+    if (!condition()) return false;
+    action();
+    return true;
+  });
+}
+
+int OtherTag(int tag) { return (tag + 101) & 0xff; }
+
+// SCENARIOS
+void SizesAndGaps(Bench& bench) {
+  std::vector<int> sizes = {40, 48, 544, 1008, 6144, 6080, 1024, 2112, 120, 4032};
+  for (int i = 0; i < 12; ++i) sizes.push_back(bench.RandomK());
+  bench.gap_percent_ = 30;
+  bench.take_percent_ = 40;
+  std::vector<Job*> jobs;
+  std::vector<const Job*> expect;
+  for (size_t i = 0; i < sizes.size(); ++i) {
+    Job* job = bench.NewJob(static_cast<int>(i + 1), sizes[i]);
+    jobs.push_back(job);
+    expect.push_back(job);
+    bench.Send(bench.Packet(job));
+  }
+  PushWhenFree(bench, jobs);
+  bench.Drain();
+  ExpectEvents(bench, {}, expect, {}, 0, static_cast<int>(jobs.size()));
+}
+
+void Throughput(Bench& bench) {
+  std::vector<int> sizes = {6144, 6144, 6144, 1008, 1008, 40, 48, 6144};
+  std::vector<Job*> jobs;
+  std::vector<const Job*> expect;
+  for (size_t i = 0; i < sizes.size(); ++i) {
+    Job* job = bench.NewJob(static_cast<int>(0x40 + i), sizes[i]);
+    bench.Push(job);
+    jobs.push_back(job);
+    expect.push_back(job);
+    bench.Send(bench.Packet(job));
+  }
+  bench.halves_ = {{true, false}};
+  bench.Drain();
+  ExpectEvents(bench, {}, expect, {}, 0, static_cast<int>(jobs.size()));
+
+  // A packet may wait at its first beat for a free side, and must then flow
+  // at one beat per cycle. The first three need no wait at all when a
+  // first-half read of one job is shorter than the next packet.
+  size_t total = 0;
+  for (Job* job : jobs) total += static_cast<size_t>(bench.PacketBeats(job));
+  if (bench.accept_cycles_.size() != total) {
+    bench.Fail("%zu beats accepted, expected %zu", bench.accept_cycles_.size(), total);
+    return;
+  }
+  size_t first = 0;
+  for (Job* job : jobs) {
+    size_t beats = static_cast<size_t>(bench.PacketBeats(job));
+    uint64_t span = bench.accept_cycles_[first + beats - 1] - bench.accept_cycles_[first + 2];
+    if (span != beats - 3) {
+      bench.Fail("packet of job %d took %llu cycles after its second beat for %zu beats", job->id,
+                 static_cast<unsigned long long>(span), beats - 3);
+    }
+    first += beats;
+  }
+  if (jobs[0]->m / 2 + 16 >= bench.PacketBeats(jobs[0])) return;
+  size_t three = 3 * static_cast<size_t>(bench.PacketBeats(jobs[0]));
+  uint64_t span = bench.accept_cycles_[three - 1] - bench.accept_cycles_[0];
+  if (span != three - 1) {
+    bench.Fail("three back-to-back packets took %llu cycles for %zu beats",
+               static_cast<unsigned long long>(span + 1), three);
+  }
+}
+
+void Flush(Bench& bench) {
+  bench.flush_test_ = true;
+  bench.gap_percent_ = 10;
+  std::vector<const Job*> expect;
+  for (int i = 0; i < 6; ++i) {
+    Job* job = bench.NewJob(0x60 + i, i == 0 ? 6144 : bench.RandomK());
+    bench.Push(job);
+    expect.push_back(job);
+    bench.Send(bench.Packet(job));
+  }
+  bench.Drain();
+  ExpectEvents(bench, {}, expect, {}, 0, 6);
+}
+
+enum class Cut { kEarlyLast, kMissingLast, kMissingLastThenSop, kTagChange, kSopInside, kOneBeat };
+
+void Framing(Bench& bench, Cut cut) {
+  Job* bad = bench.NewJob(0x11, bench.RandomK());
+  Job* good = bench.NewJob(0x12, bench.RandomK());
+  bench.gap_percent_ = 20;
+  bench.Push(bad);
+  bench.Push(good);
+  std::vector<Beat> beats = bench.Packet(bad);
+  int n = static_cast<int>(beats.size());
+  switch (cut) {
+    case Cut::kEarlyLast: {
+      int at = bench.Chance(30) ? n - 2 : bench.Random(1, n - 2);
+      beats.resize(static_cast<size_t>(at) + 1);
+      beats.back().last = true;
+      break;
+    }
+    case Cut::kOneBeat:
+      beats.resize(1);
+      beats.back().last = true;
+      break;
+    case Cut::kMissingLast:
+      beats.back().last = false;
+      beats.push_back(bench.JunkBeat(bad->tag, false, false));
+      beats.push_back(bench.JunkBeat(bad->tag, false, true));
+      break;
+    case Cut::kMissingLastThenSop:
+      beats.back().last = false;
+      break;
+    case Cut::kTagChange: {
+      int at = bench.Random(1, n - 1);
+      for (int i = at; i < n; ++i) beats[static_cast<size_t>(i)].tag = OtherTag(bad->tag);
+      break;
+    }
+    case Cut::kSopInside:
+      beats.resize(static_cast<size_t>(bench.Random(1, n - 1)));
+      break;
+  }
+  bench.Send(beats);
+  bench.Send(bench.Packet(good));
+  bench.Drain();
+  ExpectEvents(bench, {{bad, kInputError}}, {good}, {}, 0, 2);
+}
+
+void UnknownTag(Bench& bench) {
+  Job* job = bench.NewJob(0x21, bench.RandomK());
+  bench.Push(job);
+  std::vector<Beat> stray = {bench.JunkBeat(0x99, true, false), bench.JunkBeat(0x99, false, false),
+                             bench.JunkBeat(0x99, false, true)};
+  bench.Send(stray);
+  bench.Send({bench.JunkBeat(0x21, false, false), bench.JunkBeat(0x77, false, true)});
+  bench.Send(bench.Packet(job));
+  bench.Drain();
+  ExpectEvents(bench, {}, {job}, {}, 3, 1);
+}
+
+void LaterJob(Bench& bench) {
+  Job* a = bench.NewJob(0x31, bench.RandomK());
+  Job* b = bench.NewJob(0x32, bench.RandomK());
+  Job* c = bench.NewJob(0x33, bench.RandomK());
+  Job* d = bench.NewJob(0x34, bench.RandomK());
+  for (Job* job : {a, b, c, d}) bench.Push(job);
+  bench.Send(bench.Packet(c));
+  bench.Send(bench.Packet(d));
+  bench.Drain();
+  ExpectEvents(bench, {{a, kInputError}, {b, kInputError}}, {c, d}, {}, 0, 2);
+}
+
+void SkipRejected(Bench& bench) {
+  Job* r1 = bench.NewJob(0x07, 40, true);
+  Job* a = bench.NewJob(0x08, bench.RandomK());
+  Job* r2 = bench.NewJob(0x09, 48, true);
+  Job* b = bench.NewJob(0x0a, bench.RandomK());
+  for (Job* job : {r1, a, r2, b}) bench.Push(job);
+  bench.Send(bench.Packet(a));
+  bench.Send(bench.Packet(r2));
+  bench.Send(bench.Packet(b));
+  bench.Drain();
+  ExpectEvents(bench, {}, {a, b}, {}, 1, 2);
+}
+
+void HeldBeforeDescriptor(Bench& bench) {
+  Job* job = bench.NewJob(0x44, bench.RandomK());
+  bench.Send(bench.Packet(job));
+  for (int i = 0; i < 100; ++i) bench.Cycle();
+  bench.Expect(!bench.Ready(), "stream not held without a descriptor");
+  bench.Expect(bench.accepted_ < static_cast<uint64_t>(bench.PacketBeats(job)),
+               "packet consumed without a descriptor");
+  ExpectEvents(bench, {}, {}, {}, 0, 0);
+  bench.Push(job);
+  bench.Drain();
+  ExpectEvents(bench, {}, {job}, {}, 0, 1);
+}
+
+void SidesBusy(Bench& bench) {
+  bench.take_blocked_ = true;
+  std::vector<const Job*> expect;
+  for (int i = 0; i < 3; ++i) {
+    Job* job = bench.NewJob(0x50 + i, bench.RandomK());
+    bench.Push(job);
+    bench.Send(bench.Packet(job));
+    expect.push_back(job);
+  }
+  bench.RunUntil([&] { return bench.JobValid(); }, 10000);
+  for (int i = 0; i < 3000; ++i) bench.Cycle();
+  bench.Expect(bench.Pending() > 0 && !bench.Ready(), "third packet not held while both sides are loaded");
+  ExpectEvents(bench, {}, {}, {}, 0, 2);
+  bench.take_blocked_ = false;
+  bench.Drain();
+  ExpectEvents(bench, {}, expect, {}, 0, 3);
+}
+
+void AbortQueued(Bench& bench) {
+  Job* a = bench.NewJob(0x61, bench.RandomK());
+  Job* b = bench.NewJob(0x62, bench.RandomK());
+  bench.Push(a);
+  bench.Push(b);
+  bench.Abort(a);
+  bench.Send(bench.Packet(a));
+  bench.Send(bench.Packet(b));
+  bench.Drain();
+  ExpectEvents(bench, {{a, kAborted}}, {b}, {a->tag}, 1, 2);
+}
+
+void AbortLater(Bench& bench) {
+  Job* a = bench.NewJob(0x71, bench.RandomK());
+  Job* b = bench.NewJob(0x72, bench.RandomK());
+  Job* c = bench.NewJob(0x73, bench.RandomK());
+  for (Job* job : {a, b, c}) bench.Push(job);
+  bench.Abort(b);
+  for (Job* job : {a, b, c}) bench.Send(bench.Packet(job));
+  bench.Drain();
+  ExpectEvents(bench, {{b, kAborted}}, {a, c}, {b->tag}, 1, 3);
+}
+
+void AbortLaterEarlyPacket(Bench& bench) {
+  Job* a = bench.NewJob(0x81, bench.RandomK());
+  Job* b = bench.NewJob(0x82, bench.RandomK());
+  bench.Push(a);
+  bench.Push(b);
+  bench.Abort(b);
+  bench.Send(bench.Packet(b));
+  bench.Send(bench.Packet(a));
+  bench.Drain();
+  ExpectEvents(bench, {{b, kAborted}}, {a}, {b->tag}, 1, 1);
+}
+
+void AbortLoading(Bench& bench) {
+  Job* a = bench.NewJob(0x91, bench.RandomK());
+  Job* b = bench.NewJob(0x92, bench.RandomK());
+  bench.Push(a);
+  bench.Push(b);
+  bench.Send(bench.Packet(a));
+  bench.Send(bench.Packet(b));
+  uint64_t at = static_cast<uint64_t>(bench.Random(4, bench.PacketBeats(a) - 3));
+  Trigger(bench, [&bench, at] { return bench.accepted_ >= at; }, [&bench, a] { bench.Abort(a); });
+  bench.Drain();
+  ExpectEvents(bench, {{a, kAborted}}, {b}, {}, 0, 2);
+  bench.Expect(bench.handovers_.size() == 1 && bench.handovers_[0].second == 0,
+               "job after an aborted load not on the freed side");
+}
+
+void AbortAfterLoaded(Bench& bench) {
+  bench.take_blocked_ = true;
+  Job* a = bench.NewJob(0xa1, bench.RandomK());
+  bench.Push(a);
+  bench.Send(bench.Packet(a));
+  bench.RunUntil([&] { return bench.JobValid(); }, 10000);
+  bench.Abort(a);
+  for (int i = 0; i < 50; ++i) bench.Cycle();
+  bench.take_blocked_ = false;
+  bench.Drain();
+  ExpectEvents(bench, {}, {a}, {}, 0, 1);
+}
+
+void ResetMidPacket(Bench& bench) {
+  Job* a = bench.NewJob(0xb1, 1008);
+  bench.Push(a);
+  bench.Send(bench.Packet(a));
+  bench.RunUntil([&] { return bench.accepted_ >= 20; }, 10000);
+  bench.Reset(3);
+  size_t remaining = bench.Pending();
+  bench.finishes_.clear();
+  bench.handovers_.clear();
+  bench.reserves_.clear();
+  bench.unknowns_ = 0;
+  bench.clears_ = 0;
+  bench.ResetRing();
+  Job* b = bench.NewJob(0xb2, bench.RandomK());
+  bench.Push(b);
+  bench.Send(bench.Packet(b));
+  bench.Drain();
+  ExpectEvents(bench, {}, {b}, {}, static_cast<int>(remaining), 1);
+}
+
+void FirstCycleAfterReset(Bench& bench) {
+  bench.Reset(4);
+  Job* a = bench.NewJob(0xc1, bench.RandomK());
+  bench.Push(a);
+  bench.Send(bench.Packet(a));
+  bench.Cycle();
+  bench.Expect(bench.accepted_ == 1, "beat in the first cycle after reset not accepted");
+  bench.Drain();
+  ExpectEvents(bench, {}, {a}, {}, 0, 1);
+}
+
+void RandomErrors(Bench& bench) {
+  bench.gap_percent_ = 15;
+  bench.take_percent_ = 60;
+  std::vector<Job*> jobs;
+  std::vector<std::pair<const Job*, int>> finishes;
+  std::vector<const Job*> handovers;
+  for (int i = 0; i < 24; ++i) {
+    Job* job = bench.NewJob(0xd0 + i, bench.RandomK());
+    jobs.push_back(job);
+    std::vector<Beat> beats = bench.Packet(job);
+    int n = static_cast<int>(beats.size());
+    // The last packet is never cut short, since no later sop would end it.
+    int kind = bench.Random(0, 4);
+    if (i == 23 && kind == 2) kind = 3;
+    switch (kind) {
+      case 0:
+        beats.resize(static_cast<size_t>(bench.Random(1, n - 2)) + 1);
+        beats.back().last = true;
+        finishes.push_back({job, kInputError});
+        break;
+      case 1: {
+        int at = bench.Random(1, n - 1);
+        for (int b = at; b < n; ++b) beats[static_cast<size_t>(b)].tag = OtherTag(job->tag);
+        finishes.push_back({job, kInputError});
+        break;
+      }
+      case 2:
+        beats.resize(static_cast<size_t>(bench.Random(1, n - 1)));
+        finishes.push_back({job, kInputError});
+        break;
+      default:
+        handovers.push_back(job);
+        break;
+    }
+    bench.Send(beats);
+  }
+  PushWhenFree(bench, jobs);
+  bench.Drain();
+  ExpectEvents(bench, finishes, handovers, {}, 0, static_cast<int>(jobs.size()));
+}
+
+struct Test {
+  const char* name;
+  std::function<void(Bench&)> body;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint32_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(arg.substr(6)));
+  }
+
+  std::vector<Test> tests = {
+      {"sizes_and_gaps", SizesAndGaps},
+      {"throughput", Throughput},
+      {"read_flush", Flush},
+      {"early_tlast", [](Bench& b) { Framing(b, Cut::kEarlyLast); }},
+      {"one_beat_packet", [](Bench& b) { Framing(b, Cut::kOneBeat); }},
+      {"missing_tlast", [](Bench& b) { Framing(b, Cut::kMissingLast); }},
+      {"missing_tlast_then_sop", [](Bench& b) { Framing(b, Cut::kMissingLastThenSop); }},
+      {"tag_change", [](Bench& b) { Framing(b, Cut::kTagChange); }},
+      {"sop_inside_packet", [](Bench& b) { Framing(b, Cut::kSopInside); }},
+      {"unknown_tag", UnknownTag},
+      {"packet_for_later_job", LaterJob},
+      {"skip_rejected", SkipRejected},
+      {"packet_before_descriptor", HeldBeforeDescriptor},
+      {"both_sides_busy", SidesBusy},
+      {"abort_queued", AbortQueued},
+      {"abort_later_job", AbortLater},
+      {"abort_later_job_early_packet", AbortLaterEarlyPacket},
+      {"abort_loading", AbortLoading},
+      {"abort_after_loaded", AbortAfterLoaded},
+      {"reset_mid_packet", ResetMidPacket},
+      {"first_cycle_after_reset", FirstCycleAfterReset},
+      {"random_errors", RandomErrors},
+  };
+
+  int passed = 0;
+  int failed = 0;
+  for (size_t i = 0; i < tests.size(); ++i) {
+    Bench bench(seed * 7919u + static_cast<uint32_t>(i));
+    bench.Reset(3);
+    bench.Cycle();
+    tests[i].body(bench);
+    bool ok = bench.errors() == 0 && !bench.assertions_failed();
+    if (bench.assertions_failed()) std::printf("  assertion failed\n");
+    std::printf("%s %s (%ld lane reads checked)\n", ok ? "PASS" : "FAIL", tests[i].name,
+                bench.read_checks_);
+    (ok ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

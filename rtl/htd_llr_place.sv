@@ -1,0 +1,355 @@
+// Placement of input packets by tag, framing checks, side ownership and job hand-over.
+
+module htd_llr_place
+  import htd_pkg::*;
+#(
+    localparam int unsigned PLANE_WIDTH = 2,
+    localparam int unsigned NUM_SIDES = 2,
+    localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // BEAT AT THE HEAD OF THE INPUT FIFO
+    input  logic fifo_place_valid,
+    input  logic fifo_place_sop,
+    input  tag_t fifo_place_tag,
+    input  logic fifo_place_last,
+    output logic place_fifo_pop,
+
+    // JOB RING
+    input  desc_t   [QUEUE_DEPTH-1:0] regs_slot_desc,
+    input  logic    [QUEUE_DEPTH-1:0] regs_slot_done,
+    input  logic    [QUEUE_DEPTH-1:0] regs_slot_abort,
+    input  qptr_t                     regs_q_tail,
+    output logic                      loader_regs_finish_valid,
+    output finish_t                   loader_regs_finish,
+    output logic                      loader_regs_reserve_valid,
+    output tag_t                      loader_regs_reserve_tag,
+    output logic                      loader_regs_reserve_clear,
+    output logic                      loader_regs_unknown_packet,
+
+    // LOADED JOB HAND-OVER
+    output logic  loader_ctrl_job_valid,
+    output slot_t loader_ctrl_job_slot,
+    output side_t loader_ctrl_job_side,
+    input  logic  ctrl_loader_job_ready,
+    input  logic  ctrl_loader_release_valid,
+    input  side_t ctrl_loader_release_side,
+
+    // WALKER
+    output logic                       place_walk_start,
+    output blk_len_t                   place_walk_seg_len,
+    output lane_t                      place_walk_last_lane,
+    output logic                       place_walk_step,
+    input  logic     [PLANE_WIDTH-1:0] walk_place_plane,
+
+    // ROW WRITER
+    output side_t place_rows_side,
+    output logic  place_rows_tail,
+    output logic  place_rows_kill,
+
+    // STATE VIEW
+    output qptr_t                 place_expected,
+    output logic  [NUM_SIDES-1:0] place_side_free,
+    output logic  [NUM_SIDES-1:0] place_side_loading,
+    output logic  [NUM_SIDES-1:0] place_side_decode
+);
+
+  localparam logic [PLANE_WIDTH-1:0] TAIL_PLANE = PLANE_WIDTH'(3);
+
+  typedef enum logic [1:0] {
+    PLACE_IDLE = 2'd0,
+    PLACE_LOAD = 2'd1,
+    PLACE_DROP = 2'd2
+  } place_state_e;
+
+  typedef enum logic [1:0] {
+    SIDE_FREE    = 2'd0,
+    SIDE_LOADING = 2'd1,
+    SIDE_LOADED  = 2'd2,
+    SIDE_DECODE  = 2'd3
+  } side_state_e;
+
+  place_state_e state_q;
+  place_state_e state_d;
+  qptr_t expected_q;
+  side_t load_side_q;
+  side_t handover_side_q;
+  side_state_e [NUM_SIDES-1:0] side_state_q;
+  side_state_e [NUM_SIDES-1:0] side_state_d;
+  slot_t [NUM_SIDES-1:0] side_slot_q;
+  logic loaded_q;  // side state follows the last row writes by a cycle
+  side_t loaded_side_q;
+  logic [NUM_TAGS-1:0] reserved_q;
+
+  // EXPECTED JOB
+  slot_t expected_slot;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the tag and K of a descriptor matter for loading.
+  desc_t expected_desc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic expected_valid;
+  logic expected_done;
+  logic expected_abort;
+  logic expected_live;
+  log2p_t expected_log2p;
+
+  assign expected_slot  = expected_q[SLOT_WIDTH-1:0];
+  assign expected_desc  = regs_slot_desc[expected_slot];
+  assign expected_valid = (expected_q != regs_q_tail);
+  assign expected_done  = regs_slot_done[expected_slot];
+  assign expected_abort = regs_slot_abort[expected_slot];
+  assign expected_live  = expected_valid && !expected_done && !expected_abort;
+  assign expected_log2p = select_log2p(expected_desc.k);
+
+  // LATER JOB WITH THE BEAT TAG
+  qptr_t waiting_count;
+  logic [QUEUE_DEPTH-1:0] later_hit;
+  logic later_match;
+
+  assign waiting_count = regs_q_tail - expected_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      slot_t distance;
+      distance = slot_t'(i) - expected_slot;
+      later_hit[i] = (distance != '0)
+          && (qptr_t'(distance) < waiting_count)
+          && !regs_slot_done[i]
+          && !regs_slot_abort[i]
+          && (regs_slot_desc[i].tag == fifo_place_tag);
+    end
+  end
+
+  assign later_match = |later_hit;
+
+  // PLACEMENT DECISION
+  logic tag_expected;
+  logic side_free;
+  logic advance;
+  logic finish_valid;
+  job_status_e finish_status;
+  logic reserve_valid;
+  logic reserve_clear;
+  logic unknown_packet;
+  logic load_start;
+  logic load_step;
+  logic load_fail;
+  logic load_done;
+
+  assign tag_expected = (fifo_place_tag == expected_desc.tag);
+  assign side_free = (side_state_q[load_side_q] == SIDE_FREE);
+
+  always_comb begin
+    state_d = state_q;
+    place_fifo_pop = 1'b0;
+    advance = 1'b0;
+    finish_valid = 1'b0;
+    finish_status = STATUS_INPUT_ERROR;
+    reserve_valid = 1'b0;
+    reserve_clear = 1'b0;
+    unknown_packet = 1'b0;
+    load_start = 1'b0;
+    load_step = 1'b0;
+    load_fail = 1'b0;
+    load_done = 1'b0;
+
+    if (state_q == PLACE_LOAD) begin
+      // Abort wins over every framing outcome, including a complete packet.
+      if (expected_abort) begin
+        advance = 1'b1;
+        finish_valid = 1'b1;
+        finish_status = STATUS_ABORTED;
+        load_fail = 1'b1;
+        if (fifo_place_valid && fifo_place_sop) begin
+          state_d = PLACE_IDLE;
+        end else if (fifo_place_valid) begin
+          place_fifo_pop = 1'b1;
+          state_d = fifo_place_last ? PLACE_IDLE : PLACE_DROP;
+        end else begin
+          state_d = PLACE_DROP;
+        end
+      end else if (fifo_place_valid && fifo_place_sop) begin
+        // The new packet stays at the head and is placed from the idle state.
+        advance = 1'b1;
+        finish_valid = 1'b1;
+        load_fail = 1'b1;
+        state_d = PLACE_IDLE;
+      end else if (fifo_place_valid) begin
+        place_fifo_pop = 1'b1;
+        if (!tag_expected || (fifo_place_last != (walk_place_plane == TAIL_PLANE))) begin
+          advance = 1'b1;
+          finish_valid = 1'b1;
+          load_fail = 1'b1;
+          state_d = fifo_place_last ? PLACE_IDLE : PLACE_DROP;
+        end else if (fifo_place_last) begin
+          advance   = 1'b1;
+          load_done = 1'b1;
+          state_d   = PLACE_IDLE;
+        end else begin
+          load_step = 1'b1;
+        end
+      end
+    end else begin
+      // Jobs rejected at push are skipped and jobs aborted while queued finish
+      // here, independently of the input beat.
+      if (expected_valid && expected_done) begin
+        advance = 1'b1;
+      end else if (expected_valid && expected_abort) begin
+        advance = 1'b1;
+        finish_valid = 1'b1;
+        finish_status = STATUS_ABORTED;
+        reserve_valid = 1'b1;
+      end
+
+      if (fifo_place_valid && (state_q == PLACE_DROP)) begin
+        if (fifo_place_sop) begin
+          state_d = PLACE_IDLE;
+        end else begin
+          place_fifo_pop = 1'b1;
+          if (fifo_place_last) begin
+            state_d = PLACE_IDLE;
+          end
+        end
+      end else if (fifo_place_valid && !fifo_place_sop) begin
+        place_fifo_pop = 1'b1;
+        unknown_packet = 1'b1;
+      end else if (fifo_place_valid && expected_live && side_free) begin
+        if (tag_expected) begin
+          place_fifo_pop = 1'b1;
+          reserve_clear  = 1'b1;
+          if (fifo_place_last) begin
+            advance = 1'b1;
+            finish_valid = 1'b1;
+          end else begin
+            load_start = 1'b1;
+            load_step = 1'b1;
+            state_d = PLACE_LOAD;
+          end
+        end else if (later_match) begin
+          advance = 1'b1;
+          finish_valid = 1'b1;
+        end else begin
+          place_fifo_pop = 1'b1;
+          unknown_packet = 1'b1;
+          reserve_clear  = reserved_q[fifo_place_tag];
+          if (!fifo_place_last) begin
+            state_d = PLACE_DROP;
+          end
+        end
+      end
+    end
+  end
+
+  // PLACEMENT STATE AND EXPECTED POINTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= PLACE_IDLE;
+      expected_q <= '0;
+    end else begin
+      state_q <= state_d;
+      if (advance) begin
+        expected_q <= expected_q + 1'b1;
+      end
+    end
+  end
+
+  // RESERVED TAGS
+  // The ring only has a global clear, so the clear is sent for a dropped
+  // packet only when its tag was reserved here, and for every load start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else if (reserve_clear) begin
+      reserved_q <= '0;
+    end else if (reserve_valid) begin
+      reserved_q[expected_desc.tag] <= 1'b1;
+    end
+  end
+
+  // SIDES
+  logic handover_fire;
+
+  assign handover_fire = loader_ctrl_job_valid && ctrl_loader_job_ready;
+
+  always_comb begin
+    side_state_d = side_state_q;
+    for (int unsigned s = 0; s < NUM_SIDES; s++) begin
+      if (ctrl_loader_release_valid && (ctrl_loader_release_side == side_t'(s))) begin
+        side_state_d[s] = SIDE_FREE;
+      end
+      if (handover_fire && (handover_side_q == side_t'(s))) begin
+        side_state_d[s] = SIDE_DECODE;
+      end
+      if (loaded_q && (loaded_side_q == side_t'(s))) begin
+        side_state_d[s] = SIDE_LOADED;
+      end
+      if (load_start && (load_side_q == side_t'(s))) begin
+        side_state_d[s] = SIDE_LOADING;
+      end
+      if (load_fail && (load_side_q == side_t'(s))) begin
+        side_state_d[s] = SIDE_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_state_q <= {NUM_SIDES{SIDE_FREE}};
+      side_slot_q <= '0;
+      load_side_q <= 1'b0;
+      handover_side_q <= 1'b0;
+      loaded_q <= 1'b0;
+      loaded_side_q <= 1'b0;
+    end else begin
+      side_state_q <= side_state_d;
+      loaded_q <= load_done;
+      if (load_start) begin
+        side_slot_q[load_side_q] <= expected_slot;
+      end
+      if (load_done) begin
+        loaded_side_q <= load_side_q;
+        load_side_q   <= !load_side_q;
+      end
+      if (handover_fire) begin
+        handover_side_q <= !handover_side_q;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign loader_regs_finish_valid = finish_valid;
+  assign loader_regs_finish.slot = expected_slot;
+  assign loader_regs_finish.status = finish_status;
+  assign loader_regs_finish.halves = '0;
+  assign loader_regs_finish.crc_pass = 1'b0;
+  assign loader_regs_finish.stop = STOP_NONE;
+  assign loader_regs_reserve_valid = reserve_valid;
+  assign loader_regs_reserve_tag = expected_desc.tag;
+  assign loader_regs_reserve_clear = reserve_clear;
+  assign loader_regs_unknown_packet = unknown_packet;
+
+  assign loader_ctrl_job_valid = (side_state_q[handover_side_q] == SIDE_LOADED);
+  assign loader_ctrl_job_slot = side_slot_q[handover_side_q];
+  assign loader_ctrl_job_side = handover_side_q;
+
+  assign place_walk_start = load_start;
+  assign place_walk_seg_len = expected_desc.k >> expected_log2p;
+  assign place_walk_last_lane = lane_t'((1 << expected_log2p) - 1);
+  assign place_walk_step = load_step;
+
+  assign place_rows_side = load_side_q;
+  assign place_rows_tail = load_done;
+  assign place_rows_kill = load_fail;
+
+  assign place_expected = expected_q;
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SIDES; s++) begin
+      place_side_free[s] = (side_state_q[s] == SIDE_FREE);
+      place_side_loading[s] = (side_state_q[s] == SIDE_LOADING);
+      place_side_decode[s] = (side_state_q[s] == SIDE_DECODE);
+    end
+  end
+
+endmodule
