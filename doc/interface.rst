@@ -191,7 +191,8 @@ A packet of the wrong length completes its job with INPUT_ERROR and frees the
 side. That covers ``llr_tlast`` before the tail beat, ``llr_tlast`` missing on
 the tail beat (the rest is dropped up to the next ``llr_tlast``), a tag change
 inside the packet (the rest is dropped up to ``llr_tlast``), and a ``sop`` beat
-inside the packet, which is not consumed and starts a new placement. A beat
+inside the packet, which is not consumed and starts a new placement. A ``sop``
+beat also ends any drop in progress and starts a new placement. A beat
 without ``sop`` outside any packet is accepted, dropped and sets
 ``STATUS.UNKNOWN_PACKET``. A loaded job is decoded only after its whole packet,
 tail included, has arrived.

@@ -199,8 +199,8 @@ Recursions
    steps.
 
 State metric width
-   Metrics are stored modulo ``2^(LLR_WIDTH+4)`` and compared by the sign of
-   their modular difference. Per radix-2 step the cost spread among branches is
+   Metrics are stored modulo ``2^(LLR_WIDTH+4)``, are never normalized, and are
+   compared by the sign of their modular difference. Per radix-2 step the cost spread among branches is
    at most ``DELTA = (2^LLR_WIDTH - 1) + CHAN_MAX`` (94 by default). Every state
    can be reached from every other in three steps, so state metrics of one step
    differ by at most ``3*DELTA`` once three steps have passed from any
@@ -239,8 +239,9 @@ Boundary metrics
 Tail metrics
    The tail unit runs three radix-2 backward steps from
    ``beta[K+3] = [0, IMPOSSIBLE, ...]`` over the code's three tail pairs, with
-   branch cost ``u*x + c*z`` from the raw tail LLRs. The result is the end
-   metric of lane ``P-1``.
+   branch cost ``u*x + c*z`` from the raw tail LLRs. Every state keeps both of
+   its branches, as in the decoding steps, although the encoder's tail input is
+   forced. The result is the end metric of lane ``P-1``.
 
 Soft output
    For step ``k``, ``Lambda = min over u=1 branches - min over u=0 branches`` of

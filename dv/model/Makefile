@@ -1,0 +1,45 @@
+MODEL_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD ?= $(abspath $(MODEL_DIR)/../../build/model)
+
+CXX ?= g++
+CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra -Wpedantic
+AR ?= ar
+
+SOURCES := code.cpp channel.cpp float_decoder.cpp fixed_decoder.cpp
+OBJECTS := $(addprefix $(BUILD)/,$(SOURCES:.cpp=.o))
+LIBRARY := $(BUILD)/libhtd_model.a
+HEADER := $(MODEL_DIR)/htd_model.h
+
+TEST_SOURCES := $(wildcard $(MODEL_DIR)/tests/*.cpp)
+TEST_BINARY := $(BUILD)/model_tests
+PERF_BINARY := $(BUILD)/model_perf
+
+.PHONY: all lib test perf clean
+
+all: lib
+
+lib: $(LIBRARY)
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/%.o: $(MODEL_DIR)/%.cpp $(HEADER) | $(BUILD)
+	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) -c $< -o $@
+
+$(LIBRARY): $(OBJECTS)
+	rm -f $@
+	$(AR) rcs $@ $^
+
+$(TEST_BINARY): $(TEST_SOURCES) $(wildcard $(MODEL_DIR)/tests/*.h) $(LIBRARY)
+	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) $(TEST_SOURCES) $(LIBRARY) -o $@
+
+$(PERF_BINARY): $(MODEL_DIR)/perf/perf.cpp $(LIBRARY)
+	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) $< $(LIBRARY) -o $@
+
+test: $(TEST_BINARY)
+	$(TEST_BINARY)
+
+perf: $(PERF_BINARY)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,386 @@
+#include <algorithm>
+#include <cstdint>
+#include <stdexcept>
+
+#include "htd_model.h"
+
+namespace htd_model {
+
+namespace {
+
+constexpr int STATES = 8;
+
+// RADIX-4 TRELLIS TABLES
+// Pair index i = 2*u0 + u1, u0 the earlier step.
+
+struct Radix4Tables {
+  int succ_state[STATES][4];
+  int succ_code[STATES][4];  // 4-bit branch code u0 c0 u1 c1
+  int pred_state[STATES][4];
+  int pred_code[STATES][4];
+  int radix2_next[STATES][2];
+  int radix2_parity[STATES][2];
+
+  Radix4Tables() {
+    for (int s = 0; s < STATES; ++s) {
+      for (int u = 0; u < 2; ++u) {
+        radix2_next[s][u] = lte_next_state(s, u);
+        radix2_parity[s][u] = lte_parity(s, u);
+      }
+    }
+    for (int s = 0; s < STATES; ++s) {
+      for (int i = 0; i < 4; ++i) {
+        const int u0 = i >> 1;
+        const int u1 = i & 1;
+        const int middle = radix2_next[s][u0];
+        const int target = radix2_next[middle][u1];
+        const int code = (u0 << 3) | (radix2_parity[s][u0] << 2) | (u1 << 1) | radix2_parity[middle][u1];
+        succ_state[s][i] = target;
+        succ_code[s][i] = code;
+        pred_state[target][i] = s;
+        pred_code[target][i] = code;
+      }
+    }
+  }
+};
+
+const Radix4Tables& tables() {
+  static const Radix4Tables instance;
+  return instance;
+}
+
+int saturate(int value, int limit) { return std::max(-limit, std::min(limit, value)); }
+
+int64_t floor_div4(int64_t value) { return value >= 0 ? value / 4 : -((-value + 3) / 4); }
+
+// Costs of the 16 branch codes of one radix-4 step
+void branch_costs(const int* inputs, int64_t* cost) {
+  const int a0 = inputs[0], p0 = inputs[1], a1 = inputs[2], p1 = inputs[3];
+  for (int code = 0; code < 16; ++code) {
+    cost[code] = ((code >> 3) & 1) * a0 + ((code >> 2) & 1) * p0 + ((code >> 1) & 1) * a1 + (code & 1) * p1;
+  }
+}
+
+}  // namespace
+
+// SISO ARRAY
+
+SisoArrayModel::SisoArrayModel(const Config& config) : config_(config) {
+  check_config(config);
+  numerics_ = numerics(config);
+  alpha_rows_.resize(static_cast<size_t>(config.window_len / 2) * STATES);
+  step_inputs_.resize(static_cast<size_t>(config.window_len / 2) * 4);
+}
+
+void SisoArrayModel::clear_counts() {
+  modulo_violations_ = 0;
+  range_violations_ = 0;
+}
+
+void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* ext, uint8_t* hard,
+                              int* lambda_out) {
+  const Radix4Tables& trellis = tables();
+  const int k = request.k;
+  const int lanes = request.p;
+  if (lanes < 1 || k <= 0 || k % lanes != 0 || (k / lanes) % 2 != 0) {
+    throw std::invalid_argument("K / P must be a positive even number");
+  }
+  if (!request.sys || !request.apri || !request.par || !request.tail) {
+    throw std::invalid_argument("missing half input");
+  }
+  const int seg_len = k / lanes;
+  const int window = config_.window_len;
+  const int window_steps = window / 2;
+  const int num_windows = (seg_len + window - 1) / window;
+  const int radix4_steps = seg_len / 2;
+  const bool first_of_code = request.half < 2;
+
+  if (first_of_code) {
+    state.k = k;
+    state.p = lanes;
+    state.window_len = window;
+    state.num_windows = num_windows;
+    state.filled = false;
+  } else if (!state.filled || state.k != k || state.p != lanes || state.window_len != window) {
+    throw std::invalid_argument("boundary state does not belong to this job");
+  }
+
+  const int chan_max = numerics_.chan_max;
+  const int sum_max = numerics_.apri_sum_max;
+  const int ext_max = numerics_.ext_max;
+  const int64_t impossible = numerics_.impossible;
+  const int64_t compare_limit = int64_t{1} << (numerics_.metric_width - 1);
+  const int64_t lambda_limit = int64_t{1} << (numerics_.lambda_width - 1);
+
+  new_end_alpha_.assign(static_cast<size_t>(lanes) * STATES, 0);
+  new_window_beta_.assign(static_cast<size_t>(lanes) * num_windows * STATES, 0);
+
+  auto apri_sum = [&](int j) {
+    return saturate(saturate(request.sys[j], chan_max) + request.apri[j], sum_max);
+  };
+
+  // Tail metrics, three radix-2 backward steps over both branches of every state
+  int64_t tail_beta[STATES];
+  for (int s = 0; s < STATES; ++s) tail_beta[s] = s == 0 ? 0 : impossible;
+  for (int step = 2; step >= 0; --step) {
+    const int x = saturate(request.tail[2 * step], chan_max);
+    const int z = saturate(request.tail[2 * step + 1], chan_max);
+    int64_t previous[STATES];
+    for (int s = 0; s < STATES; ++s) {
+      int64_t best = 0;
+      for (int u = 0; u < 2; ++u) {
+        const int64_t candidate =
+            tail_beta[trellis.radix2_next[s][u]] + u * x + trellis.radix2_parity[s][u] * z;
+        if (u == 0 || candidate < best) best = candidate;
+      }
+      previous[s] = best;
+    }
+    std::copy(previous, previous + STATES, tail_beta);
+  }
+
+  int64_t cost[16];
+  for (int lane = 0; lane < lanes; ++lane) {
+    const int base = lane * seg_len;
+
+    // Lane start
+    int64_t alpha[STATES];
+    for (int s = 0; s < STATES; ++s) {
+      if (lane == 0) {
+        alpha[s] = s == 0 ? 0 : impossible;
+      } else if (first_of_code) {
+        alpha[s] = 0;
+      } else {
+        alpha[s] = state.lane_end_alpha[static_cast<size_t>(lane - 1) * STATES + s];
+      }
+    }
+
+    for (int w = 0; w < num_windows; ++w) {
+      const int first_step = w * window_steps;
+      const int end_step = std::min((w + 1) * window_steps, radix4_steps);
+
+      // Forward over the window
+      for (int t = first_step; t < end_step; ++t) {
+        int64_t* row = &alpha_rows_[static_cast<size_t>(t - first_step) * STATES];
+        std::copy(alpha, alpha + STATES, row);
+        int* inputs = &step_inputs_[static_cast<size_t>(t - first_step) * 4];
+        const int j0 = base + 2 * t;
+        inputs[0] = apri_sum(j0);
+        inputs[1] = saturate(request.par[j0], chan_max);
+        inputs[2] = apri_sum(j0 + 1);
+        inputs[3] = saturate(request.par[j0 + 1], chan_max);
+        branch_costs(inputs, cost);
+
+        for (int target = 0; target < STATES; ++target) {
+          int64_t low = 0, high = 0;
+          for (int i = 0; i < 4; ++i) {
+            const int64_t candidate = row[trellis.pred_state[target][i]] + cost[trellis.pred_code[target][i]];
+            if (i == 0 || candidate < low) low = candidate;
+            if (i == 0 || candidate > high) high = candidate;
+          }
+          if (high - low >= compare_limit) ++modulo_violations_;
+          alpha[target] = low;
+        }
+      }
+
+      // Backward start
+      int64_t beta[STATES];
+      const bool last_window = w == num_windows - 1;
+      if (lane == lanes - 1 && last_window) {
+        std::copy(tail_beta, tail_beta + STATES, beta);
+      } else if (first_of_code) {
+        std::fill(beta, beta + STATES, 0);
+      } else if (!last_window) {
+        const int64_t* stored = &state.window_beta[(static_cast<size_t>(lane) * num_windows + w + 1) * STATES];
+        std::copy(stored, stored + STATES, beta);
+      } else {
+        const int64_t* stored = &state.window_beta[static_cast<size_t>(lane + 1) * num_windows * STATES];
+        std::copy(stored, stored + STATES, beta);
+      }
+
+      // Backward with soft output, descending steps
+      for (int t = end_step - 1; t >= first_step; --t) {
+        const int64_t* row = &alpha_rows_[static_cast<size_t>(t - first_step) * STATES];
+        const int* inputs = &step_inputs_[static_cast<size_t>(t - first_step) * 4];
+        branch_costs(inputs, cost);
+
+        // Soft output from alpha[2t], beta[2t+2] and the 32 radix-4 branches
+        int64_t beta_rel[STATES];
+        for (int s = 0; s < STATES; ++s) {
+          beta_rel[s] = beta[s] - beta[0];
+          const int64_t alpha_rel = row[s] - row[0];
+          if (beta_rel[s] < -compare_limit || beta_rel[s] >= compare_limit) ++range_violations_;
+          if (alpha_rel < -compare_limit || alpha_rel >= compare_limit) ++range_violations_;
+        }
+        int64_t best[2][2] = {{INT64_MAX, INT64_MAX}, {INT64_MAX, INT64_MAX}};  // [bit of pair][value]
+        int64_t total_low = INT64_MAX, total_high = INT64_MIN;
+        for (int s = 0; s < STATES; ++s) {
+          const int64_t alpha_rel = row[s] - row[0];
+          for (int i = 0; i < 4; ++i) {
+            const int64_t total = alpha_rel + cost[trellis.succ_code[s][i]] + beta_rel[trellis.succ_state[s][i]];
+            total_low = std::min(total_low, total);
+            total_high = std::max(total_high, total);
+            int64_t& first = best[0][i >> 1];
+            int64_t& second = best[1][i & 1];
+            first = std::min(first, total);
+            second = std::min(second, total);
+          }
+        }
+        if (total_low < -lambda_limit || total_high >= lambda_limit) ++range_violations_;
+
+        for (int b = 0; b < 2; ++b) {
+          const int j = base + 2 * t + b;
+          const int64_t lambda = best[b][1] - best[b][0];
+          if (lambda < -lambda_limit || lambda >= lambda_limit) ++range_violations_;
+          int64_t extrinsic = lambda - inputs[2 * b];
+          if (!request.scale_off) extrinsic = floor_div4(3 * extrinsic + 2);
+          ext[j] = static_cast<int>(std::max<int64_t>(-ext_max, std::min<int64_t>(ext_max, extrinsic)));
+          hard[j] = lambda < 0 ? 1 : 0;
+          if (lambda_out) lambda_out[j] = static_cast<int>(lambda);
+        }
+
+        // Radix-4 backward step
+        int64_t previous[STATES];
+        for (int s = 0; s < STATES; ++s) {
+          int64_t low = 0, high = 0;
+          for (int i = 0; i < 4; ++i) {
+            const int64_t candidate = beta[trellis.succ_state[s][i]] + cost[trellis.succ_code[s][i]];
+            if (i == 0 || candidate < low) low = candidate;
+            if (i == 0 || candidate > high) high = candidate;
+          }
+          if (high - low >= compare_limit) ++modulo_violations_;
+          previous[s] = low;
+        }
+        std::copy(previous, previous + STATES, beta);
+      }
+
+      std::copy(beta, beta + STATES,
+                &new_window_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES]);
+    }
+
+    std::copy(alpha, alpha + STATES, &new_end_alpha_[static_cast<size_t>(lane) * STATES]);
+  }
+
+  state.lane_end_alpha.swap(new_end_alpha_);
+  state.window_beta.swap(new_window_beta_);
+  state.filled = true;
+}
+
+HalfOutput decode_half(const Config& config, const HalfRequest& request, NiiState& state) {
+  SisoArrayModel model(config);
+  HalfOutput output;
+  output.ext.resize(request.k);
+  output.hard.resize(request.k);
+  output.lambda.resize(request.k);
+  model.run_half(request, state, output.ext.data(), output.hard.data(), output.lambda.data());
+  output.modulo_violations = model.modulo_violations();
+  output.range_violations = model.range_violations();
+  return output;
+}
+
+// TURBO DECODER
+
+TurboDecoderModel::TurboDecoderModel(const Config& config) : siso_(config) {}
+
+DecodeResult TurboDecoderModel::decode(const Job& job, const ChannelBlock& block, bool keep_trace) {
+  const int k = job.k;
+  if (!is_legal_k(k)) throw std::invalid_argument("illegal K");
+  if (!is_legal_qpp(k, job.f1, job.f2)) throw std::invalid_argument("illegal QPP pair");
+  if (job.iter_m1 < 0 || job.iter_m1 > 7) throw std::invalid_argument("iter_m1 out of range");
+  if (static_cast<int>(block.sys.size()) != k || static_cast<int>(block.par1.size()) != k ||
+      static_cast<int>(block.par2.size()) != k) {
+    throw std::invalid_argument("channel block size differs from K");
+  }
+
+  const Config& config = siso_.config();
+  const int chan_max = numerics(config).chan_max;
+  const int lanes = select_p(k, config.num_siso);
+  const int max_halves = 2 * (job.iter_m1 + 1);
+  siso_.clear_counts();
+
+  // Loader saturation
+  auto load = [&](const std::vector<int>& in, std::vector<int>& out) {
+    out.resize(k);
+    for (int i = 0; i < k; ++i) out[i] = saturate(in[i], chan_max);
+  };
+  load(block.sys, sys_);
+  load(block.par1, par1_);
+  load(block.par2, par2_);
+  int tail[12];
+  for (int i = 0; i < 12; ++i) tail[i] = saturate(block.tail[i], chan_max);
+
+  interleaver_ = qpp_table(k, job.f1, job.f2);
+  ext_mem_.assign(k, 0);
+  hard_mem_.assign(k, 0);
+  seq_sys_.resize(k);
+  seq_apri_.resize(k);
+  seq_ext_.resize(k);
+  seq_hard_.resize(k);
+  NiiState nii[2];
+
+  DecodeResult result;
+  for (int half = 0; half < max_halves; ++half) {
+    const int code = half & 1;
+    for (int j = 0; j < k; ++j) {
+      const int position = code ? interleaver_[j] : j;
+      seq_sys_[j] = sys_[position];
+      seq_apri_[j] = half == 0 ? 0 : ext_mem_[position];
+    }
+
+    HalfRequest request;
+    request.k = k;
+    request.p = lanes;
+    request.half = half;
+    request.scale_off = job.scale_off;
+    request.sys = seq_sys_.data();
+    request.apri = seq_apri_.data();
+    request.par = code ? par2_.data() : par1_.data();
+    request.tail = tail + 6 * code;
+    siso_.run_half(request, nii[code], seq_ext_.data(), seq_hard_.data());
+
+    // Write-back in natural order
+    bool agree = half >= 1;
+    for (int j = 0; j < k; ++j) {
+      const int position = code ? interleaver_[j] : j;
+      if (seq_hard_[j] != hard_mem_[position]) agree = false;
+      ext_mem_[position] = seq_ext_[j];
+      hard_mem_[position] = seq_hard_[j];
+    }
+    if (keep_trace) {
+      HalfTrace trace;
+      trace.half = half;
+      trace.ext = ext_mem_;
+      trace.hard = hard_mem_;
+      trace.sys = sys_;
+      result.trace.push_back(std::move(trace));
+    }
+
+    // Stop decision
+    int stop = STOP_NONE;
+    if (job.stop_crc && code == 0 && crc_remainder(hard_mem_, job.crc_poly) == 0) {
+      stop = STOP_CRC;
+    } else if (job.stop_agree && agree) {
+      stop = STOP_AGREE;
+    } else if (half + 1 == max_halves) {
+      stop = STOP_LIMIT;
+    }
+    if (stop != STOP_NONE) {
+      result.halves = half + 1;
+      result.stop_reason = stop;
+      break;
+    }
+  }
+
+  result.hard = hard_mem_;
+  result.crc_pass = crc_remainder(hard_mem_, job.crc_poly) == 0;
+  result.modulo_violations = siso_.modulo_violations();
+  result.range_violations = siso_.range_violations();
+  return result;
+}
+
+DecodeResult decode_fixed(const Config& config, const Job& job, const ChannelBlock& block,
+                          bool keep_trace) {
+  TurboDecoderModel model(config);
+  return model.decode(job, block, keep_trace);
+}
+
+}  // namespace htd_model
