@@ -292,12 +292,18 @@ the CRC passes when ``c(x) mod g(x) = 0`` with ``g(x) = x^24 + poly``. Lane
 way, and ``c(x) mod g = sum R_p * x^(M*(P-1-p)) mod g``.
 
 The SISO emits a lane's bits window by window, in descending step order within
-a window. Each lane accumulates a window's bits against a running power of x
-and folds the window into its segment remainder at the window end, with one
-multiplication by ``x^W mod g`` (``x^(last window length)`` for the last
-window). The segment remainders are combined with the powers ``x^M``,
-``x^2M``, ``x^4M``, ``x^8M`` mod g prepared at job setup. A plain shift-register
-CRC over the SISO's output order would be wrong.
+a window, so a plain shift-register CRC over that order would be wrong. Each
+lane weights its bits by ``x^(M*(P-1-p)) mod g``. Within a window the weight
+rises by ``x^2`` per output and restarts at the lane weight at each window
+start, and the segment register advances by ``x^2`` per output, so at a window
+end it has moved by exactly the window's length in bits. The block remainder is
+the XOR of the lanes. Job setup computes ``x^M`` by square-and-multiply and the
+lane weights by repeated multiplication, with a one-cycle GF(2) multiplier.
+
+The second pass reads the hard-decision buffer one word per 32 rows and runs a
+plain Horner recursion per lane, two bits per cycle, in natural order. It holds
+its own constants, taken from the buffer's job record, and serves up to two
+requests in order.
 
 Unit interfaces
 ---------------

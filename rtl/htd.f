@@ -14,6 +14,11 @@ rtl/htd_qpp_agu.sv
 rtl/htd_perm_net.sv
 rtl/htd_siso_array.sv
 rtl/htd_ext_mem.sv
+rtl/htd_crc_mul_x.sv
+rtl/htd_crc_gf_mul.sv
+rtl/htd_crc_setup.sv
+rtl/htd_crc_lane.sv
+rtl/htd_crc_second_pass.sv
 rtl/htd_crc.sv
 rtl/htd_output.sv
 rtl/htd_turbo_decoder.sv

@@ -6,3 +6,5 @@ rtl/checkers/htd_output_checker.sv
 rtl/checkers/htd_output_bind.sv
 rtl/checkers/htd_llr_loader_checker.sv
 rtl/checkers/htd_llr_loader_bind.sv
+rtl/checkers/htd_crc_checker.sv
+rtl/checkers/htd_crc_bind.sv
