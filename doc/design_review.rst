@@ -1,0 +1,130 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and
+worked concrete cases through it. A second review later added four cases at the
+stream and completion boundaries. Every case below held for the plan it was
+found in. The table keeps the failing case, its severity, the fix and the test
+or run that covers it. Test names refer to the top-level testbench
+(``dv/tb``) unless a unit testbench or a make target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Input packets placed by counting beats. A lost TLAST shifts every later
+       packet onto the wrong job and the last job waits forever. A reset in
+       mid-packet does the same.
+     - Data corruption, hang
+     - Every beat carries the tag and a start-of-packet bit. Packets are placed
+       by tag, a packet for a later job fails the jobs before it, an unknown
+       tag is dropped with a sticky error.
+     - ``frame_early_tlast``, ``frame_missing_tlast``, ``frame_tag_change``,
+       ``frame_sop_inside``, ``frame_unknown_tag``, ``frame_later_job``,
+       ``frame_rejected_desc``, ``frame_reset_mid_packet``, loader unit
+       testbench
+   * - Abort without a target. An abort meant for a job stuck in output
+       backpressure kills the healthy job in decode, and an abort while nothing
+       decodes is lost or kills a later job.
+     - Loss of a healthy job, hang
+     - Abort carries a tag and acts on the oldest job with that tag before its
+       last-half decision. A decision in the same cycle wins. No match sets a
+       sticky bit.
+     - ``abort_queued``, ``abort_loading``, ``abort_loaded``,
+       ``abort_decoding``, ``abort_half_boundary``, ``abort_output``,
+       ``abort_no_match``
+   * - Second-pass CRC without owner or join. K=6144 with early stop off ends
+       on an interleaved half, its output finishes before the CRC pass, and a
+       following K=40 job needs the same pass registers.
+     - Wrong CRC in the completion
+     - The second pass takes its constants from the buffer's job record and
+       queues a second request. Completion and buffer release wait for both
+       the last beat and the CRC.
+     - ``pair_long_short``, CRC unit testbench (queued second passes with
+       different polynomials)
+   * - Lane-boundary backward metric overwritten before use. At K=6144 the
+       window-0 pass of a lane rewrites the value that the previous lane's last
+       window reads about 160 cycles later, so its meaning changes with M.
+     - Data corruption
+     - Every window end takes the previous half's value of the same code. The
+       window-0 row is double-buffered by half.
+     - ``uc2_bitexact``, ``corner_k544``, SISO unit testbench against the
+       model
+   * - Iteration field unchecked. A 4-bit field admits 0 and 9 to 15, and 0
+       outputs a stale buffer under the new tag.
+     - Data corruption
+     - A 3-bit field holds iterations minus one, so every value is legal.
+     - ``mixed_iterations``
+   * - Segment CRC in the SISO's bit order. A shift-register CRC over
+       descending steps gives the wrong remainder even at K=64.
+     - Wrong early stop and CRC result
+     - Each lane weights its bits by its position power and the segment
+       register advances by the window length, so the order does not matter.
+     - CRC unit testbench against a serial CRC for K=40, 64, 544, 1008, 6144
+       and W=16, 32, 64, ``stop_crc``
+   * - State metrics too narrow. With the a-priori sum unsaturated a converged
+       block gives a compare spread of 567, over the 512 that 10-bit modulo
+       metrics allow.
+     - Data corruption
+     - The a-priori sum is saturated to the channel range doubled, the
+       impossible-state value is bounded, and the LLR stage is wider. The
+       spread is then at most 470.
+     - Model modulo check on every compare, SISO checker assertion on the
+       candidate spread, ``corner_noiseless_6iter``
+   * - Extrinsic rule broken by that saturation. With the sum saturated,
+       subtracting the raw inputs leaves part of the unit's own input in the
+       extrinsic.
+     - Data corruption
+     - The extrinsic subtracts the saturated sum that the branch metric used.
+     - ``inv_own_input``, model invariant tests
+   * - Output and second pass read the live job setup, which a later job has
+       already overwritten (K=6144, then K=1008, then K=4096).
+     - Data corruption
+     - Each hard-decision buffer carries a job record with tag, K, P, M,
+       polynomial, halves and stop reason.
+     - ``corner_p_change``, ``mixed_random``, ``robust_backpressure``
+   * - QPP address step taken as constant. The even sequence at K=64, f1=3,
+       f2=2 is 0, 14, 44, 26, not 0, 14, 28.
+     - Data corruption
+     - Second-order recurrence in the mixed radix for the even and odd
+       sequences.
+     - AGU and network unit testbench against direct evaluation of pi, formal
+       proof at K=64 and P=4
+   * - Layout budget. Flop-based buffers put the S=4 top far above what the
+       machine can lay out.
+     - Cannot be built
+     - Large arrays sit in macros behind the RAM wrappers. The layout runs the
+       S=4 build and the README says whether whole or by unit.
+     - ``make synth`` cell counts
+   * - The chapter's prose labels 13 octal as the forward polynomial while its
+       Fig. 3.3 table is feedback 1+D^2+D^3 and feed-forward 1+D+D^3.
+     - Wrong code
+     - The table is followed everywhere.
+     - Model encoder test against every row of Fig. 3.3, trellis table test
+   * - An LLR packet arrives before its descriptor, because the stream and APB
+       are not ordered, is dropped as unknown, and its job then waits forever.
+     - Hang
+     - A start-of-packet beat is held while no job waits for input.
+     - ``frame_before_desc``, loader unit testbench
+   * - A job is aborted before its packet arrives and its tag is reused. The
+       stale packet then fails the jobs in between and loads into the new job.
+     - Data corruption
+     - The tag of a job aborted before its packet started is reserved, and
+       descriptors with it are rejected, until that packet is dropped or a
+       later job's packet starts.
+     - ``tag_reuse_after_abort``
+   * - The job record lacks the CRC polynomial, so a second pass running while
+       the next job decodes uses the next job's polynomial.
+     - Wrong CRC in the completion
+     - The polynomial is part of the job record.
+     - ``pair_crc_polys``
+   * - After a reset in mid-output, a receiver that was not reset cannot tell
+       the stale beats from the next packet with the same tag.
+     - Data corruption at the receiver
+     - The output TUSER carries a start-of-packet bit, and a receiver discards
+       an unfinished packet when it sees it.
+     - ``reset_mid_traffic``
