@@ -11,6 +11,7 @@ rtl/htd_chan_buf.sv
 rtl/htd_llr_loader.sv
 rtl/htd_iter_ctrl.sv
 rtl/htd_qpp_agu.sv
+rtl/htd_xbar.sv
 rtl/htd_perm_net.sv
 rtl/htd_siso_array.sv
 rtl/htd_ext_mem.sv

@@ -8,3 +8,7 @@ rtl/checkers/htd_llr_loader_checker.sv
 rtl/checkers/htd_llr_loader_bind.sv
 rtl/checkers/htd_crc_checker.sv
 rtl/checkers/htd_crc_bind.sv
+rtl/checkers/htd_qpp_agu_checker.sv
+rtl/checkers/htd_qpp_agu_bind.sv
+rtl/checkers/htd_perm_net_checker.sv
+rtl/checkers/htd_perm_net_bind.sv
