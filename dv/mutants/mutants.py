@@ -1,0 +1,201 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults and runs each against its catching test."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(REPO, "dv", "mutants", "mutants.tsv")
+SEED = "20261220"
+
+# unit: (files, kind, count, test)
+UNITS = {
+    "regs": (["rtl/htd_regs.sv"], "control", 4, "unit:regs"),
+    "loader_control": (["rtl/htd_llr_place.sv"], "control", 4, "unit:loader"),
+    "iter_ctrl": (["rtl/htd_iter_ctrl.sv"], "control", 4, "top:smoke"),
+    "output": (["rtl/htd_output.sv"], "control", 3, "unit:ext_output"),
+    "siso": (["rtl/htd_siso.sv", "rtl/htd_siso_acs.sv", "rtl/htd_siso_llr.sv",
+              "rtl/htd_siso_array.sv", "rtl/htd_tail_metric.sv", "rtl/htd_nii_store.sv"],
+             "datapath", 5, "unit:siso"),
+    "agu_perm": (["rtl/htd_qpp_agu.sv", "rtl/htd_perm_net.sv", "rtl/htd_xbar.sv"],
+                 "datapath", 3, "unit:agu_perm"),
+    "crc": (["rtl/htd_crc.sv", "rtl/htd_crc_lane.sv", "rtl/htd_crc_setup.sv",
+             "rtl/htd_crc_second_pass.sv", "rtl/htd_crc_gf_mul.sv"], "datapath", 3, "unit:crc"),
+    "ext_mem": (["rtl/htd_ext_mem.sv"], "datapath", 2, "unit:ext_output"),
+    "loader_data": (["rtl/htd_llr_rows.sv", "rtl/htd_llr_walker.sv", "rtl/htd_chan_buf.sv"],
+                    "datapath", 2, "unit:loader"),
+}
+
+# Fixed operator list, tried in order; the first that applies to a line is used.
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (">>", "<<"),
+    ("<<", ">>"),
+    (" ^ ", " | "),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+SKIP = re.compile(r"^\s*(//|\*|/\*|import|module|endmodule|localparam|parameter|typedef|input|"
+                  r"output|assert|assume|cover|`)")
+
+
+def mutate(text):
+    for old, new in OPERATORS:
+        if old == "!" and "!=" in text:
+            continue
+        if old in text:
+            return old, new, text.replace(old, new, 1)
+    return None
+
+
+def candidates(files):
+    rows = []
+    for path in files:
+        with open(os.path.join(REPO, path)) as handle:
+            for number, line in enumerate(handle, 1):
+                code = line.split("//")[0]
+                if not code.strip() or SKIP.match(line) or "rst_n" in code or "always" in code:
+                    continue
+                if mutate(code.rstrip("\n")):
+                    rows.append(f"{path}:{number}")
+    return rows
+
+
+def shuffle(items, count):
+    source = subprocess.run(["bash", "-c", f"yes {SEED} | head -c 65536"], capture_output=True,
+                            check=True).stdout
+    seed_file = os.path.join(REPO, "build", "mutants", "seed.bin")
+    os.makedirs(os.path.dirname(seed_file), exist_ok=True)
+    with open(seed_file, "wb") as handle:
+        handle.write(source)
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    existing = read_table()
+    drawn_units = {row["unit"] for row in existing}
+    rows = list(existing)
+    for unit, (files, kind, count, test) in UNITS.items():
+        if unit in drawn_units or unit not in args.units:
+            continue
+        for place in shuffle(candidates(files), count):
+            path, number = place.rsplit(":", 1)
+            with open(os.path.join(REPO, path)) as handle:
+                line = handle.readlines()[int(number) - 1].rstrip("\n")
+            code = line.split("//")[0].rstrip()
+            old, new, mutated = mutate(code)
+            rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
+                         "line": number, "old": code.strip(), "new": mutated.strip(),
+                         "test": test})
+    write_table(rows)
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    fields = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def test_command(test, root, build):
+    kind, name = test.split(":")
+    if kind == "unit":
+        return ["make", "-C", os.path.join(root, "dv", "units", name), "test", f"BUILD={build}"]
+    return ["make", "-C", os.path.join(root, "dv", "tb"), "run", f"TEST={name}",
+            f"BUILD_DIR={build}"]
+
+
+def run_one(row, build_root):
+    root = os.path.join(build_root, row["id"], "src")
+    shutil.rmtree(os.path.join(build_root, row["id"]), ignore_errors=True)
+    for part in ["rtl", "dv", "Makefile"]:
+        source = os.path.join(REPO, part)
+        target = os.path.join(root, part)
+        if os.path.isdir(source):
+            shutil.copytree(source, target, ignore=shutil.ignore_patterns("mutants.tsv"))
+        else:
+            shutil.copy(source, target)
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    log = os.path.join(build_root, row["id"], "test.log")
+    with open(log, "w") as handle:
+        result = subprocess.run(test_command(row["test"], root,
+                                             os.path.join(build_root, row["id"], "build")),
+                                stdout=handle, stderr=subprocess.STDOUT)
+    with open(log) as handle:
+        text = handle.read()
+    if result.returncode == 0:
+        return "survived"
+    if re.search(r"%Error(?!.*Assertion)|error: |Error 1\b.*verilator", text) and \
+            "passed" not in text and "FAIL" not in text:
+        return "no build"
+    return "killed"
+
+
+def run(args):
+    build_root = os.path.join(REPO, "build", "mutants")
+    rows = [row for row in read_table() if not args.only or row["id"] in args.only]
+    results = {}
+    for row in rows:
+        results[row["id"]] = run_one(row, build_root)
+        print(f"{row['id']} {row['unit']:15s} {row['test']:16s} {results[row['id']]}", flush=True)
+    killed = sum(1 for value in results.values() if value == "killed")
+    survived = sum(1 for value in results.values() if value == "survived")
+    print(f"{killed} passed, {survived} failed")
+    return 1 if survived else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("units", nargs="*", default=list(UNITS))
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        if not args.units:
+            args.units = list(UNITS)
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
