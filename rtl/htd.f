@@ -1,4 +1,5 @@
 rtl/htd_pkg.sv
+rtl/htd_siso_pkg.sv
 rtl/htd_reset_sync.sv
 rtl/htd_ram_1rw.sv
 rtl/htd_ram_1r1w.sv
@@ -13,6 +14,11 @@ rtl/htd_iter_ctrl.sv
 rtl/htd_qpp_agu.sv
 rtl/htd_xbar.sv
 rtl/htd_perm_net.sv
+rtl/htd_siso_acs.sv
+rtl/htd_siso_llr.sv
+rtl/htd_tail_metric.sv
+rtl/htd_nii_store.sv
+rtl/htd_siso.sv
 rtl/htd_siso_array.sv
 rtl/htd_ext_mem.sv
 rtl/htd_crc_mul_x.sv

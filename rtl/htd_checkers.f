@@ -12,3 +12,5 @@ rtl/checkers/htd_qpp_agu_checker.sv
 rtl/checkers/htd_qpp_agu_bind.sv
 rtl/checkers/htd_perm_net_checker.sv
 rtl/checkers/htd_perm_net_bind.sv
+rtl/checkers/htd_siso_array_checker.sv
+rtl/checkers/htd_siso_array_bind.sv

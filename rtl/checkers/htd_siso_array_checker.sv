@@ -1,0 +1,222 @@
+// Assertions on the SISO array step streams, window order and metric bounds.
+
+module htd_siso_array_checker
+  import htd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_job_start,
+    // verilator lint_off UNUSEDSIGNAL
+    // Of the configuration only the last step is checked, and lane data only by the testbench.
+    input job_cfg_t ctrl_job_cfg,
+    input half_cfg_t ctrl_half_cfg,
+    input lane_read_t perm_siso_rd,
+    input chan_pair_t [NUM_SISO-1:0] loader_siso_chan,
+    input llr_t [TAIL_LLRS-1:0] loader_siso_tail,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic ctrl_half_start,
+    input logic ctrl_dp_flush,
+    input siso_out_t siso_out,
+    input logic siso_busy,
+    input logic [NUM_SISO-1:0] lane_active,
+    input logic in_win_end,  // input completes a window
+    input logic start_event,  // that window is read back from the next cycle
+    input logic rd_active,
+    input step_t rd_step,
+    input logic pend_valid,
+    input step_t pend_step,
+    input logic fwd_valid,  // forward recursion step
+    input step_t fwd_step,
+    input logic bwd_valid,  // backward recursion step
+    input logic [NUM_SISO-1:0] fwd_spread_ok,
+    input logic [NUM_SISO-1:0] fwd_select_ok,
+    input logic [NUM_SISO-1:0] bwd_spread_ok,
+    input logic [NUM_SISO-1:0] bwd_select_ok
+);
+
+  // verilator lint_off SYNCASYNCNET
+  // The assertions sample the asynchronous reset of the unit synchronously.
+
+  localparam int unsigned OUTPUT_LATENCY = 8;  // window top input to its first output
+
+  typedef logic [WIN_STEP_WIDTH-1:0] win_step_t;
+
+  function automatic win_t win_index(step_t step);
+    return win_t'(step >> WIN_STEP_WIDTH);
+  endfunction
+
+  function automatic logic win_bottom(win_step_t offset);
+    return (offset == '0);
+  endfunction
+
+  function automatic logic same_bank(step_t a, step_t b);
+    return a[WIN_STEP_WIDTH] == b[WIN_STEP_WIDTH];
+  endfunction
+
+  function automatic step_t win_top_step(win_t win, step_t last_step);
+    logic [STEP_WIDTH:0] top;
+    top = ((STEP_WIDTH + 1)'(win) << WIN_STEP_WIDTH) + (STEP_WIDTH + 1)'(WIN_STEPS - 1);
+    return (top > (STEP_WIDTH + 1)'(last_step)) ? last_step : step_t'(top);
+  endfunction
+
+  function automatic logic inactive_lanes_zero(siso_lane_out_t [NUM_SISO-1:0] out,
+                                               logic [NUM_SISO-1:0] active);
+    for (int unsigned lane = 0; lane < NUM_SISO; lane++) begin
+      if (!active[lane] && (out[lane] != '0)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // OUTPUT WINDOW TRACKING
+  logic out_in_window_q;
+  win_t out_next_win_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_in_window_q <= 1'b0;
+      out_next_win_q  <= '0;
+    end else if (ctrl_dp_flush) begin
+      out_in_window_q <= 1'b0;
+      out_next_win_q  <= '0;
+    end else if (siso_out.valid) begin
+      out_in_window_q <= !siso_out.win_end;
+      if (siso_out.last) begin
+        out_next_win_q <= '0;
+      end else if (siso_out.win_end) begin
+        out_next_win_q <= out_next_win_q + 1'b1;
+      end
+    end
+  end
+
+  // The first two forward steps of lane 0 start from the known state, where the spread bound is
+  // IMPOSSIBLE + 4*DELTA instead of 5*DELTA.
+  logic [NUM_SISO-1:0] fwd_spread_exempt;
+
+  always_comb begin
+    fwd_spread_exempt = ~lane_active;
+    if (fwd_step < step_t'(2)) begin
+      fwd_spread_exempt[0] = 1'b1;
+    end
+  end
+
+  // STEP INPUT
+  a_in_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_dp_flush)
+    perm_siso_rd.valid && !perm_siso_rd.last |=>
+      perm_siso_rd.valid && (perm_siso_rd.step == $past(
+      perm_siso_rd.step
+  ) + 1'b1))
+  else $error("siso input steps not contiguous");
+
+  a_in_last_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    perm_siso_rd.valid && perm_siso_rd.last |-> perm_siso_rd.step == ctrl_job_cfg.last_step)
+  else $error("siso input last flag off the last step");
+
+  // WINDOW BUFFER AND READER
+  a_win_buf_not_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    perm_siso_rd.valid |->
+      !(rd_active && same_bank(
+      rd_step, perm_siso_rd.step
+  )) && !(pend_valid && same_bank(
+      pend_step, perm_siso_rd.step
+  )))
+  else $error("siso window buffer bank written while it is read");
+
+  a_single_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) in_win_end |-> !pend_valid)
+  else $error("siso second window waiting for the backward unit");
+
+  a_full_window_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_win_end && !perm_siso_rd.last |-> start_event)
+  else $error("siso full window not started at once");
+
+  a_window_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_dp_flush)
+    start_event |-> ##OUTPUT_LATENCY
+      siso_out.valid && (siso_out.step == $past(
+      perm_siso_rd.step, OUTPUT_LATENCY
+  )))
+  else $error("siso first output of a window late");
+
+  // OUTPUT ORDER
+  a_out_descending :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_dp_flush)
+    siso_out.valid && !siso_out.win_end |=>
+      siso_out.valid && (siso_out.step == $past(
+      siso_out.step
+  ) - 1'b1))
+  else $error("siso outputs of a window not in descending order");
+
+  a_out_win_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    siso_out.valid |-> siso_out.win_end == win_bottom(
+      win_step_t'(siso_out.step)
+  ))
+  else $error("siso window end flag wrong");
+
+  a_out_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    siso_out.valid && siso_out.last |-> siso_out.win_end
+      && (win_index(
+      siso_out.step
+  ) == win_index(
+      ctrl_job_cfg.last_step
+  )))
+  else $error("siso last flag off the last window end");
+
+  a_out_window_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    siso_out.valid && !out_in_window_q |->
+      siso_out.step == win_top_step(
+      out_next_win_q, ctrl_job_cfg.last_step
+  ))
+  else $error("siso windows not in ascending order");
+
+  a_out_after_backward :
+  assert property (@(posedge clk) disable iff (!rst_n) siso_out.valid |-> $past(siso_busy, 4))
+  else $error("siso output without a backward step");
+
+  a_inactive_lanes_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) siso_out.valid |-> inactive_lanes_zero(
+      siso_out.lane, lane_active
+  ))
+  else $error("siso inactive lane output not zero");
+
+  // ACS INVARIANTS
+  a_fwd_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fwd_valid |-> &(fwd_select_ok | ~lane_active))
+  else $error("siso forward compare selected not exactly one candidate");
+
+  a_bwd_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bwd_valid |-> &(bwd_select_ok | ~lane_active))
+  else $error("siso backward compare selected not exactly one candidate");
+
+  a_fwd_spread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fwd_valid |-> &(fwd_spread_ok | fwd_spread_exempt))
+  else $error("siso forward candidate spread above 5*DELTA");
+
+  a_bwd_spread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bwd_valid |-> &(bwd_spread_ok | ~lane_active))
+  else $error("siso backward candidate spread above 5*DELTA");
+
+  // HALF AND JOB BOUNDARIES
+  a_quiet_half_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_half_start |-> !siso_busy && !rd_active && !pend_valid && !siso_out.valid)
+  else $error("siso half started while the previous one is in flight");
+
+  a_quiet_job_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_job_start |-> !siso_busy && !rd_active && !pend_valid && !siso_out.valid)
+  else $error("siso job started while a half is in flight");
+
+endmodule

@@ -1,0 +1,263 @@
+// One radix-4 sliding-window Max-Log-MAP lane, sequenced by the array.
+
+module htd_siso
+  import htd_pkg::*;
+  import htd_siso_pkg::*;
+(
+    input logic clk,
+    input logic first_half,
+    input logic scale_off,
+
+    // STEP INPUT
+    input logic       in_valid,
+    input win_addr_t  in_addr,
+    input ext_pair_t  rd_pair,
+    input chan_pair_t chan,
+
+    // FORWARD RECURSION
+    input  logic        fwd_en_s1,
+    input  logic        fwd_en_s2,
+    input  logic        alpha_load,
+    input  metric_vec_t alpha_init,
+    input  logic        fwd_en_s3,
+    input  win_addr_t   fwd_addr_s3,
+    input  logic        fwd_win_end_s3,
+    output metric_vec_t alpha_final,
+
+    // BACKWARD RECURSION
+    input  logic        win_rd_en,
+    input  win_addr_t   win_rd_addr,
+    input  logic        bwd_en_s1,
+    input  logic        bwd_en_s2,
+    input  logic        stack_rd_en,
+    input  win_addr_t   stack_rd_addr,
+    input  logic        beta_load,
+    input  metric_vec_t beta_init,
+    input  logic        bwd_en_s3,
+    input  logic        bwd_first_s3,
+    input  logic        bwd_win_end_s3,
+    output metric_vec_t beta_end,
+
+    // SOFT OUTPUT
+    input  logic           bwd_en_s4,
+    input  logic           bwd_en_s5,
+    input  logic           bwd_en_s6,
+    output siso_lane_out_t lane_out,
+
+    // BOUND CHECK FLAGS
+    output logic fwd_spread_ok,
+    output logic fwd_select_ok,
+    output logic bwd_spread_ok,
+    output logic bwd_select_ok
+);
+
+  localparam int unsigned WIN_DEPTH = 2 * WIN_STEPS;
+  localparam int unsigned RAW_SUM_WIDTH = ((EXT_WIDTH > LLR_WIDTH) ? EXT_WIDTH : LLR_WIDTH) + 1;
+
+  typedef logic signed [RAW_SUM_WIDTH-1:0] raw_sum_t;
+
+  function automatic apri_t apri_sum(llr_t sys, ext_t apriori);
+    raw_sum_t sum;
+    sum = raw_sum_t'(sys) + raw_sum_t'(apriori);
+    if (sum > raw_sum_t'(APRI_SUM_MAX)) begin
+      return apri_t'(APRI_SUM_MAX);
+    end else if (sum < -raw_sum_t'(APRI_SUM_MAX)) begin
+      return apri_t'(-APRI_SUM_MAX);
+    end
+    return apri_t'(sum);
+  endfunction
+
+  llr_t sys_even;
+  llr_t sys_odd;
+  ext_t apriori_even;
+  ext_t apriori_odd;
+  win_entry_t entry_d;
+  apri_t fwd_apri_even_s1;
+  apri_t fwd_apri_odd_s1;
+  llr_t fwd_par_even_s1;
+  llr_t fwd_par_odd_s1;
+  cost_set_t fwd_cost_even_s2;
+  cost_set_t fwd_cost_odd_s2;
+  gamma_set_t fwd_gamma_s3;
+  metric_vec_t alpha_q;
+  metric_vec_t alpha_next;
+  metric_vec_t alpha_end_q;
+  win_entry_t win_rd_entry;
+  cost_set_t bwd_cost_even_s2;
+  cost_set_t bwd_cost_odd_s2;
+  win_entry_t bwd_entry_s2;
+  cost_set_t bwd_cost_even_s3;
+  cost_set_t bwd_cost_odd_s3;
+  gamma_set_t bwd_gamma_s3;
+  win_entry_t bwd_entry_s3;
+  metric_vec_t beta_q;
+  metric_vec_t beta_next;
+  metric_vec_t beta_end_q;
+  metric_vec_t stack_rd_alpha;
+  metric_vec_t llr_alpha;
+
+  // A PRIORI SUM
+  // Half 0 takes the systematic LLRs from the channel buffer and no a priori value.
+  assign sys_even = first_half ? chan.sys_even : rd_pair.even.sys;
+  assign sys_odd = first_half ? chan.sys_odd : rd_pair.odd.sys;
+  assign apriori_even = first_half ? '0 : rd_pair.even.ext;
+  assign apriori_odd = first_half ? '0 : rd_pair.odd.ext;
+
+  assign entry_d = '{
+          apri_even: apri_sum(sys_even, apriori_even),
+          apri_odd: apri_sum(sys_odd, apriori_odd),
+          par_even: chan.par_even,
+          par_odd: chan.par_odd,
+          sys_even: sys_even,
+          sys_odd: sys_odd,
+          old_hard_even: rd_pair.even.hard,
+          old_hard_odd: rd_pair.odd.hard
+      };
+
+  // WINDOW BUFFER
+  htd_ram_1r1w #(
+      .DEPTH(WIN_DEPTH),
+      .WIDTH(WIN_ENTRY_WIDTH)
+  ) u_win_buf (
+      .clk       (clk),
+      .write_en  (in_valid),
+      .write_addr(in_addr),
+      .write_data(entry_d),
+      .write_mask({WIN_ENTRY_WIDTH{1'b1}}),
+      .read_en   (win_rd_en),
+      .read_addr (win_rd_addr),
+      .read_data (win_rd_entry)
+  );
+
+  // FORWARD BRANCH COSTS
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      fwd_apri_even_s1 <= entry_d.apri_even;
+      fwd_apri_odd_s1  <= entry_d.apri_odd;
+      fwd_par_even_s1  <= entry_d.par_even;
+      fwd_par_odd_s1   <= entry_d.par_odd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwd_en_s1) begin
+      fwd_cost_even_s2 <= cost_set(fwd_apri_even_s1, fwd_par_even_s1);
+      fwd_cost_odd_s2  <= cost_set(fwd_apri_odd_s1, fwd_par_odd_s1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwd_en_s2) begin
+      fwd_gamma_s3 <= gamma_set(fwd_cost_even_s2, fwd_cost_odd_s2);
+    end
+  end
+
+  // FORWARD RECURSION
+  htd_siso_acs #(
+      .BACKWARD(1'b0)
+  ) u_fwd_acs (
+      .metric_in (alpha_q),
+      .gamma     (fwd_gamma_s3),
+      .metric_out(alpha_next),
+      .spread_ok (fwd_spread_ok),
+      .select_ok (fwd_select_ok)
+  );
+
+  always_ff @(posedge clk) begin
+    if (alpha_load) begin
+      alpha_q <= alpha_init;
+    end else if (fwd_en_s3) begin
+      alpha_q <= alpha_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwd_en_s3 && fwd_win_end_s3) begin
+      alpha_end_q <= alpha_q;
+    end
+  end
+
+  assign alpha_final = alpha_q;
+
+  // ALPHA STACK
+  htd_ram_1r1w #(
+      .DEPTH(WIN_DEPTH),
+      .WIDTH(METRIC_VEC_WIDTH)
+  ) u_alpha_stack (
+      .clk       (clk),
+      .write_en  (fwd_en_s3),
+      .write_addr(fwd_addr_s3),
+      .write_data(alpha_q),
+      .write_mask({METRIC_VEC_WIDTH{1'b1}}),
+      .read_en   (stack_rd_en),
+      .read_addr (stack_rd_addr),
+      .read_data (stack_rd_alpha)
+  );
+
+  // BACKWARD BRANCH COSTS
+  always_ff @(posedge clk) begin
+    if (bwd_en_s1) begin
+      bwd_cost_even_s2 <= cost_set(win_rd_entry.apri_even, win_rd_entry.par_even);
+      bwd_cost_odd_s2 <= cost_set(win_rd_entry.apri_odd, win_rd_entry.par_odd);
+      bwd_entry_s2 <= win_rd_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bwd_en_s2) begin
+      bwd_gamma_s3 <= gamma_set(bwd_cost_even_s2, bwd_cost_odd_s2);
+      bwd_cost_even_s3 <= bwd_cost_even_s2;
+      bwd_cost_odd_s3 <= bwd_cost_odd_s2;
+      bwd_entry_s3 <= bwd_entry_s2;
+    end
+  end
+
+  // BACKWARD RECURSION
+  // A window start loads the boundary metrics over the last step of the window before, whose
+  // result is only needed in beta_end.
+  htd_siso_acs #(
+      .BACKWARD(1'b1)
+  ) u_bwd_acs (
+      .metric_in (beta_q),
+      .gamma     (bwd_gamma_s3),
+      .metric_out(beta_next),
+      .spread_ok (bwd_spread_ok),
+      .select_ok (bwd_select_ok)
+  );
+
+  always_ff @(posedge clk) begin
+    if (beta_load) begin
+      beta_q <= beta_init;
+    end else if (bwd_en_s3) begin
+      beta_q <= beta_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bwd_en_s3 && bwd_win_end_s3) begin
+      beta_end_q <= beta_next;
+    end
+  end
+
+  assign beta_end  = beta_end_q;
+
+  // SOFT OUTPUT
+  // The window's top step is still on its way into the stack, so it takes the captured copy.
+  assign llr_alpha = bwd_first_s3 ? alpha_end_q : stack_rd_alpha;
+
+  htd_siso_llr u_llr (
+      .clk      (clk),
+      .s1_en    (bwd_en_s3),
+      .s2_en    (bwd_en_s4),
+      .s3_en    (bwd_en_s5),
+      .out_en   (bwd_en_s6),
+      .scale_off(scale_off),
+      .alpha    (llr_alpha),
+      .beta     (beta_q),
+      .cost_even(bwd_cost_even_s3),
+      .cost_odd (bwd_cost_odd_s3),
+      .entry    (bwd_entry_s3),
+      .lane_out (lane_out)
+  );
+
+endmodule

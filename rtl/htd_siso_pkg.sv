@@ -1,0 +1,103 @@
+// Trellis tables, branch cost types and window buffer entry of the SISO lanes.
+
+package htd_siso_pkg;
+
+  import htd_pkg::*;
+
+  // WIDTHS
+  localparam int unsigned APRI_WIDTH = LLR_WIDTH + 1;  // A = sat(sys + La)
+  localparam int unsigned COST_WIDTH = LLR_WIDTH + 2;  // radix-2 branch cost
+  localparam int unsigned GAMMA_WIDTH = LLR_WIDTH + 3;  // radix-4 branch cost
+  localparam int unsigned SUM_WIDTH = LAMBDA_WIDTH + 3;  // Lambda, Le and 3*Le + 2
+  localparam int unsigned STATE_WIDTH = 3;
+  localparam int unsigned NUM_COSTS = 4;  // index {u, c}
+  localparam int unsigned NUM_GAMMAS = 16;  // index {u0, c0, u1, c1}
+  localparam int unsigned NUM_CANDS = 4;  // index {u0, u1}
+  localparam int unsigned WIN_ADDR_WIDTH = WIN_STEP_WIDTH + 1;  // window step and bank
+  localparam int signed SPREAD_MAX = 5 * DELTA;
+
+  typedef logic signed [APRI_WIDTH-1:0] apri_t;
+  typedef logic signed [COST_WIDTH-1:0] cost_t;
+  typedef logic signed [GAMMA_WIDTH-1:0] gamma_t;
+  typedef logic signed [SUM_WIDTH-1:0] sum_t;
+  typedef logic [STATE_WIDTH-1:0] state_t;
+  typedef logic [WIN_ADDR_WIDTH-1:0] win_addr_t;
+  typedef metric_t [NUM_STATES-1:0] metric_vec_t;
+  typedef cost_t [NUM_COSTS-1:0] cost_set_t;
+  typedef gamma_t [NUM_GAMMAS-1:0] gamma_set_t;
+
+  // WINDOW BUFFER ENTRY OF ONE STEP
+  typedef struct packed {
+    apri_t apri_even;
+    apri_t apri_odd;
+    llr_t  par_even;
+    llr_t  par_odd;
+    llr_t  sys_even;
+    llr_t  sys_odd;
+    logic  old_hard_even;
+    logic  old_hard_odd;
+  } win_entry_t;
+
+  localparam int unsigned WIN_ENTRY_WIDTH = $bits(win_entry_t);
+  localparam int unsigned METRIC_VEC_WIDTH = $bits(metric_vec_t);
+
+  // TRELLIS
+  // A state is {d1, d2, d3} with d1 the most recent register value.
+  function automatic state_t next_state(state_t state, logic u);
+    logic feedback;
+    feedback = u ^ state[1] ^ state[0];
+    return {feedback, state[2], state[1]};
+  endfunction
+
+  function automatic logic parity_bit(state_t state, logic u);
+    logic feedback;
+    feedback = u ^ state[1] ^ state[0];
+    return feedback ^ state[2] ^ state[0];
+  endfunction
+
+  function automatic state_t prev_state(state_t state, logic u);
+    return {state[1], state[0], u ^ state[0] ^ state[2]};
+  endfunction
+
+  // Radix-4 branch cost index of the path (u0, u1) leaving state.
+  function automatic logic [3:0] gamma_index(state_t state, logic u0, logic u1);
+    state_t middle;
+    middle = next_state(state, u0);
+    return {u0, parity_bit(state, u0), u1, parity_bit(middle, u1)};
+  endfunction
+
+  // Radix-2 costs {A + par, A, par, 0} of one trellis step.
+  function automatic cost_set_t cost_set(apri_t apri, llr_t par);
+    cost_set_t costs;
+    costs[0] = '0;
+    costs[1] = cost_t'(par);
+    costs[2] = cost_t'(apri);
+    costs[3] = cost_t'(apri) + cost_t'(par);
+    return costs;
+  endfunction
+
+  // Radix-4 costs as the sum of the even and the odd step costs.
+  function automatic gamma_set_t gamma_set(cost_set_t even, cost_set_t odd);
+    gamma_set_t gammas;
+    for (int unsigned index = 0; index < NUM_GAMMAS; index++) begin
+      gammas[index] = gamma_t'(even[index>>2]) + gamma_t'(odd[index&3]);
+    end
+    return gammas;
+  endfunction
+
+  // Modular metric compare, true when a is not above b.
+  function automatic logic metric_le(metric_t a, metric_t b);
+    metric_t diff;
+    diff = b - a;
+    return !diff[METRIC_WIDTH-1];
+  endfunction
+
+  function automatic logic spread_within(metric_t a, metric_t b);
+    logic signed [METRIC_WIDTH-1:0] diff;
+    logic signed [METRIC_WIDTH-1:0] limit;
+    diff  = signed'(a - b);
+    limit = METRIC_WIDTH'(SPREAD_MAX);
+    return (diff <= limit) && (diff >= -limit);
+  endfunction
+
+endpackage
