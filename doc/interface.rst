@@ -176,9 +176,12 @@ first beat has ``sop`` set and no other does, and only the tail beat has
 ``llr_tlast``.
 
 The loader serves the oldest job that waits for input and is neither finished
-nor aborted (the expected job). A beat with ``sop`` set is accepted only while
-an expected job exists and a channel buffer side is free, so a packet that
-arrives before its descriptor is held rather than lost. When it is accepted:
+nor aborted (the expected job). It takes beats into a two-entry input buffer.
+A beat with ``sop`` set is placed only while an expected job exists and a
+channel buffer side is free. Until then it waits at the head of the buffer,
+so at most two beats of a packet that arrives before its descriptor are taken
+and ``llr_tready`` then stays low. The packet is held rather than lost. When
+the beat is placed:
 
 - a tag equal to the expected job's tag loads that job
 - a tag equal to a later queued job's tag first completes the expected job

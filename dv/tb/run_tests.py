@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+import argparse
+import subprocess
+import sys
+import time
+
+
+def read_list(path):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                words = line.split()
+                tests.append((words[0], words[1:]))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    try:
+        with open(path) as handle:
+            for line in handle:
+                name, _, reason = line.partition("#")
+                name = name.strip()
+                if name:
+                    known[name] = reason.strip()
+    except FileNotFoundError:
+        pass
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("list")
+    parser.add_argument("--binary", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--timeout", type=float, default=900)
+    args = parser.parse_args()
+
+    known = read_known(args.known)
+    passed = failed = unexpected = 0
+    for name, plusargs in read_list(args.list):
+        test = name.split(":")[0]
+        arguments = [args.binary, "+test=" + test] + plusargs
+        if not any(arg.startswith("+seed=") for arg in plusargs):
+            arguments.append("+seed=1")
+        start = time.time()
+        try:
+            result = subprocess.run(arguments, capture_output=True, text=True,
+                                    timeout=args.timeout)
+            output = result.stdout + result.stderr
+            ok = result.returncode == 0 and "\nPASS " in "\n" + output
+        except subprocess.TimeoutExpired:
+            output = "FAIL wall-clock time-out after %.0f s" % args.timeout
+            ok = False
+        elapsed = time.time() - start
+        verdict = [line for line in output.splitlines()
+                   if line.startswith("PASS ") or line.startswith("FAIL ")]
+        summary = verdict[-1] if verdict else (output.strip().splitlines() or ["no output"])[-1]
+        if ok:
+            passed += 1
+            extra = "  (listed as known failure, now passes)" if name in known else ""
+            print("PASS   %-28s %6.1fs%s" % (name, elapsed, extra))
+        else:
+            failed += 1
+            if name in known:
+                print("KNOWN  %-28s %6.1fs  %s  [%s]" % (name, elapsed, summary, known[name]))
+            else:
+                unexpected += 1
+                print("FAIL   %-28s %6.1fs  %s" % (name, elapsed, summary))
+                details = [line.strip() for line in output.splitlines()
+                           if line.startswith("  ")]
+                for line in details[:6]:
+                    print("       " + line)
+        sys.stdout.flush()
+    if failed != unexpected:
+        print("known failures: %d" % (failed - unexpected))
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

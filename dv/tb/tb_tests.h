@@ -1,0 +1,39 @@
+#pragma once
+
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tb_env.h"
+
+namespace tb {
+
+struct TestCase {
+  std::string name;
+  uint64_t watchdog;  // cycles
+  std::function<void(Env&)> run;
+};
+
+std::vector<TestCase>& test_registry();
+
+struct TestRegistration {
+  TestRegistration(const char* name, uint64_t watchdog, std::function<void(Env&)> run) {
+    test_registry().push_back({name, watchdog, std::move(run)});
+  }
+};
+
+#define HTD_TEST(name, watchdog)                                          \
+  static void test_##name(::tb::Env& env);                                \
+  static ::tb::TestRegistration registration_##name(#name, watchdog, test_##name); \
+  static void test_##name(::tb::Env& env)
+
+// COMMON STEPS
+void begin(Env& env);
+Descriptor make_desc(Env& env, int k, int tag);
+JobPtr awgn_job(Env& env, const Descriptor& desc, double ebn0_db);
+JobPtr saturated_job(Env& env, const Descriptor& desc, bool zero_data = false);
+void submit_stream(Env& env, const std::vector<JobPtr>& jobs);
+void good_jobs(Env& env, int count, int first_tag);
+int job_cycles(const Descriptor& desc);
+
+}  // namespace tb

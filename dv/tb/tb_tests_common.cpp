@@ -1,0 +1,72 @@
+#include <algorithm>
+
+#include "tb_tests.h"
+
+namespace tb {
+
+void begin(Env& env) {
+  env.reset();
+  const std::string mode = env.plusarg_str("poll", "");
+  Env::PollMode poll = Env::PollMode(env.seed() % 3);
+  if (mode == "level") poll = Env::PollMode::Level;
+  if (mode == "status") poll = Env::PollMode::Status;
+  if (mode == "irq") poll = Env::PollMode::Irq;
+  env.set_poll_mode(poll);
+  env.set_apb_idle_gaps(int(env.plusarg_int("apb_gaps", 0)));
+}
+
+Descriptor make_desc(Env& env, int k, int tag) {
+  Descriptor desc;
+  desc.k = k;
+  desc.tag = tag & 0xFF;
+  htd_model::find_qpp_pair(k, env.rng()(), desc.f1, desc.f2);
+  desc.iter_m1 = 5;
+  return desc;
+}
+
+JobPtr awgn_job(Env& env, const Descriptor& desc, double ebn0_db) {
+  JobOptions options;
+  options.channel = ChannelKind::Awgn;
+  options.ebn0_db = ebn0_db;
+  return env.make_job(desc, options);
+}
+
+JobPtr saturated_job(Env& env, const Descriptor& desc, bool zero_data) {
+  JobOptions options;
+  options.channel = ChannelKind::Saturated;
+  options.zero_data = zero_data;
+  return env.make_job(desc, options);
+}
+
+void submit_stream(Env& env, const std::vector<JobPtr>& jobs) {
+  for (const auto& job : jobs) {
+    env.wait_slots_below(kSlots);
+    if (job->expect_status == JOB_REJECTED) {
+      env.push(job);
+    } else {
+      env.submit(job);
+    }
+  }
+}
+
+void good_jobs(Env& env, int count, int first_tag) {
+  static const int sizes[] = {40, 48, 104, 256, 512, 1008, 1024, 2048, 4096, 6144};
+  std::vector<JobPtr> jobs;
+  for (int i = 0; i < count; ++i) {
+    const int k = sizes[env.random_int(0, 9)];
+    Descriptor desc = make_desc(env, k, first_tag + i);
+    desc.iter_m1 = env.random_int(0, 3);
+    desc.stop_crc = env.chance(0.5);
+    desc.stop_agree = env.chance(0.5);
+    jobs.push_back(awgn_job(env, desc, 0.5 + env.random_int(0, 4) * 0.5));
+  }
+  submit_stream(env, jobs);
+}
+
+int job_cycles(const Descriptor& desc) {
+  const int p = htd_model::select_p(std::max(40, desc.k), kNumSiso);
+  const int steps = std::max(40, desc.k) / p / 2;
+  return 2 * (desc.iter_m1 + 1) * (steps + 96) + 3 * ceil_div(desc.k, 32) + 1000;
+}
+
+}  // namespace tb

@@ -1,0 +1,599 @@
+#include <algorithm>
+#include <cmath>
+#include <sstream>
+
+#include "tb_tests.h"
+
+namespace tb {
+namespace {
+
+bool all_zero(const std::vector<uint8_t>& bits) {
+  return std::all_of(bits.begin(), bits.end(), [](uint8_t bit) { return bit == 0; });
+}
+
+std::vector<int> clipped_llrs(const std::vector<double>& llrs, double scale, int limit) {
+  std::vector<int> out(llrs.size());
+  for (size_t i = 0; i < llrs.size(); ++i) {
+    out[i] = std::max(-limit, std::min(limit, int(std::lround(llrs[i] * scale))));
+  }
+  return out;
+}
+
+// Copy of a job with one systematic LLR replaced.
+JobPtr perturbed(Env& env, const JobPtr& base, int tag, int position, int value) {
+  Descriptor desc = base->desc;
+  desc.tag = tag;
+  std::vector<int> sys = base->sys;
+  sys[position] = value;
+  return env.make_job_custom(desc, base->bits, sys, base->par1, base->par2, base->tail);
+}
+
+void check_ext_equal(Env& env, const JobPtr& a, const JobPtr& b, int half, int position) {
+  if (a->ext_seen.size() <= size_t(half) || b->ext_seen.size() <= size_t(half)) {
+    env.error("no extrinsics recorded for half " + std::to_string(half));
+    return;
+  }
+  const int seen_a = a->ext_seen[half][position];
+  const int seen_b = b->ext_seen[half][position];
+  if (seen_a == 1000 || seen_b == 1000 || seen_a != seen_b) {
+    env.error("own input: extrinsic at " + std::to_string(position) + " in half " +
+              std::to_string(half) + " is " + std::to_string(seen_a) + " and " +
+              std::to_string(seen_b) + " for jobs " + std::to_string(a->id) + " and " +
+              std::to_string(b->id));
+  }
+}
+
+}  // namespace
+
+// SMOKE
+
+HTD_TEST(smoke, 100000) {
+  begin(env);
+  Descriptor small = make_desc(env, 40, 1);
+  small.iter_m1 = 1;
+  Descriptor large = make_desc(env, 6144, 2);
+  large.iter_m1 = 1;
+  env.submit(saturated_job(env, small));
+  env.submit(saturated_job(env, large));
+  env.finish();
+}
+
+// USE CASE 1: STREAMED THROUGHPUT
+
+HTD_TEST(uc1_throughput, 100000) {
+  begin(env);
+  const int blocks = int(env.plusarg_int("blocks", 12));
+  if (blocks < 6) throw TestFailure("+blocks must be at least 6");
+  const uint64_t block_cycles = 12 * (6144 / kNumSiso / 2 + 64) + 600;
+  env.set_watchdog(uint64_t(blocks) * block_cycles + 20000);
+  env.set_output_ready(1.0);
+  env.set_input_gaps(0.0);
+
+  const size_t window_start = 2;
+  const size_t window_end = size_t(blocks - 1);
+  bool clear_posted = false;
+  bool read_posted = false;
+  bool read_done = false;
+  uint32_t busy = 0;
+  uint32_t cycles = 0;
+  env.set_hook([&] {
+    const size_t packets = env.hard_packets().size();
+    if (!clear_posted && packets >= window_start) {
+      clear_posted = true;
+      env.apb_post(true, REG_STAT_CLEAR, 1, 0xF, nullptr);
+    }
+    if (!read_posted && packets >= window_end) {
+      read_posted = true;
+      env.apb_post(false, REG_STAT_SISO_BUSY, 0, 0, [&](const Env::ApbResult& r) { busy = r.data; });
+      env.apb_post(false, REG_STAT_CYCLES, 0, 0, [&](const Env::ApbResult& r) {
+        cycles = r.data;
+        read_done = true;
+      });
+    }
+  });
+
+  for (int i = 0; i < blocks; ++i) {
+    Descriptor desc = make_desc(env, 6144, i);
+    desc.f1 = 263;
+    desc.f2 = 480;
+    desc.iter_m1 = 5;
+    JobPtr job = awgn_job(env, desc, 0.6);
+    env.wait_slots_below(kSlots);
+    env.submit(job);
+  }
+  env.finish();
+  env.set_hook(nullptr);
+
+  const auto& packets = env.hard_packets();
+  if (packets.size() != size_t(blocks)) throw TestFailure("not every block was output");
+  uint64_t largest = 0;
+  uint64_t total = 0;
+  int count = 0;
+  for (size_t i = window_start; i + 1 < packets.size(); ++i) {
+    const uint64_t spacing = packets[i + 1].last_cycle - packets[i].last_cycle;
+    largest = std::max(largest, spacing);
+    total += spacing;
+    ++count;
+  }
+  const double mean = count ? double(total) / count : 0.0;
+  const double ratio = cycles ? double(busy) / cycles : 0.0;
+  std::ostringstream text;
+  text << "completion spacing max " << largest << " mean " << mean << " cycles over " << count
+       << " blocks, SISO busy " << busy << "/" << cycles << " = " << ratio;
+  env.note(text.str());
+  env.check(read_done, "statistics were not read");
+  env.check(cycles > 0 && busy <= cycles, "SISO busy count above the cycle count");
+  if (kNumSiso == 16 && kWindowLen == 32) {
+    env.check(largest <= 2900, "completion spacing " + std::to_string(largest) + " above 2900");
+    env.check(ratio >= 0.85, "SISO busy ratio below 0.85");
+  } else {
+    env.note("spacing and busy limits apply to the default build only");
+  }
+}
+
+// USE CASE 2: BIT-EXACT EXTRINSICS AROUND THE WATERFALL
+
+HTD_TEST(uc2_bitexact, 400000) {
+  begin(env);
+  const int per_point = int(env.plusarg_int("per_point", 2));
+  struct Point {
+    int k;
+    double ebn0;
+  };
+  const Point points[] = {{1024, 0.4}, {1024, 0.8}, {1024, 1.2},
+                          {6144, 0.2}, {6144, 0.5}, {6144, 0.8}};
+  env.set_watchdog(uint64_t(per_point) * 6 * 3200 + 50000);
+  env.set_input_gaps(0.1);
+  env.set_output_ready(0.8);
+  std::vector<JobPtr> jobs;
+  int tag = 0;
+  for (const Point& point : points) {
+    for (int i = 0; i < per_point; ++i) {
+      Descriptor desc = make_desc(env, point.k, tag++);
+      desc.f1 = point.k == 1024 ? 31 : 263;  // interleavers of the LTE table
+      desc.f2 = point.k == 1024 ? 64 : 480;
+      desc.iter_m1 = 5;
+      desc.stop_crc = (i % 3) != 0;
+      desc.stop_agree = (i % 3) == 2;
+      jobs.push_back(awgn_job(env, desc, point.ebn0));
+    }
+  }
+  submit_stream(env, jobs);
+  env.finish();
+
+  for (size_t p = 0; p < 6; ++p) {
+    int block_errors = 0;
+    for (int i = 0; i < per_point; ++i) {
+      const JobPtr& job = jobs[p * per_point + i];
+      if (job->output_bits != job->bits) ++block_errors;
+    }
+    env.note("K " + std::to_string(points[p].k) + " at " + std::to_string(points[p].ebn0) +
+             " dB: " + std::to_string(block_errors) + " of " + std::to_string(per_point) +
+             " blocks in error");
+  }
+}
+
+// INVARIANTS
+
+HTD_TEST(inv_own_input, 200000) {
+  begin(env);
+  Descriptor desc = make_desc(env, 1024, 1);
+  desc.iter_m1 = 1;
+  JobPtr base = awgn_job(env, desc, 1.0);
+  const int m = desc.k / htd_model::select_p(desc.k, kNumSiso);
+  std::vector<JobPtr> variants;
+  std::vector<int> positions = {0, m - 1, m, env.random_int(0, desc.k - 1)};
+  int tag = 2;
+  for (int position : positions) {
+    const int old_value = saturate_chan(base->sys[position]);
+    const int value = old_value >= 0 ? old_value - kChanMax : old_value + kChanMax;
+    variants.push_back(perturbed(env, base, tag++, position, value));
+  }
+
+  // saturated a priori: the flipped position must see |sys + La| above the sum limit
+  Descriptor sat_desc = make_desc(env, 1024, 20);
+  sat_desc.iter_m1 = 2;
+  JobPtr sat_base = saturated_job(env, sat_desc);
+  JobPtr sat_variant;
+  int sat_position = -1;
+  const int sum_max = (1 << kLlrWidth) - 1;
+  for (int attempt = 0; attempt < 40 && !sat_variant; ++attempt) {
+    const int position = env.random_int(0, sat_desc.k - 1);
+    JobPtr candidate = perturbed(env, sat_base, 21, position, -saturate_chan(sat_base->sys[position]));
+    for (size_t h = 1; h < candidate->model.trace.size(); ++h) {
+      const int sum = saturate_chan(candidate->sys[position]) + candidate->model.trace[h - 1].ext[position];
+      if (std::abs(sum) > sum_max) {
+        sat_variant = candidate;
+        sat_position = position;
+        break;
+      }
+    }
+  }
+  if (!sat_variant) throw TestFailure("no position with a saturated a priori sum found");
+
+  env.submit(base);
+  for (const auto& job : variants) env.submit(job);
+  env.submit(sat_base);
+  env.submit(sat_variant);
+  env.finish();
+
+  for (size_t i = 0; i < variants.size(); ++i) check_ext_equal(env, base, variants[i], 0, positions[i]);
+  check_ext_equal(env, sat_base, sat_variant, 0, sat_position);
+}
+
+HTD_TEST(inv_one_iteration, 100000) {
+  begin(env);
+  const int sizes[] = {40, 1024, 6144};
+  std::vector<JobPtr> crc_jobs, agree_jobs;
+  int tag = 0;
+  for (int k : sizes) {
+    Descriptor desc = make_desc(env, k, tag++);
+    desc.iter_m1 = 7;
+    desc.stop_crc = true;
+    desc.stop_agree = true;
+    crc_jobs.push_back(saturated_job(env, desc));
+    desc.tag = tag++;
+    desc.stop_crc = false;
+    agree_jobs.push_back(saturated_job(env, desc));
+  }
+  for (size_t i = 0; i < crc_jobs.size(); ++i) {
+    env.submit(crc_jobs[i]);
+    env.submit(agree_jobs[i]);
+  }
+  env.finish();
+  for (const auto& job : crc_jobs) {
+    const Completion& c = job->completion;
+    env.check(c.status == JOB_OK && c.halves == 1 && c.stop == htd_model::STOP_CRC && c.crc_pass,
+              "noiseless block with CRC stop: " + c.str() + ", expected 1 half, CRC stop");
+    env.check(job->output_bits == job->bits, "noiseless block decoded with errors");
+  }
+  for (const auto& job : agree_jobs) {
+    const Completion& c = job->completion;
+    env.check(c.status == JOB_OK && c.halves == 2 && c.stop == htd_model::STOP_AGREE,
+              "noiseless block with agreement stop: " + c.str() + ", expected 2 halves");
+    env.check(job->output_bits == job->bits, "noiseless block decoded with errors");
+  }
+}
+
+HTD_TEST(inv_llr_doubling, 200000) {
+  begin(env);
+  const int sizes[] = {40, 1024, 6144};
+  std::vector<std::pair<JobPtr, JobPtr>> pairs;
+  int tag = 0;
+  for (int k : sizes) {
+    Descriptor desc = make_desc(env, k, tag);
+    desc.iter_m1 = 0;
+    desc.scale_off = true;
+    JobPtr single, twice;
+    for (int attempt = 0; attempt < 6 && !twice; ++attempt) {
+      const int limit = std::max(1, 3 - attempt / 2);
+      htd_model::Rng rng(env.rng()());
+      std::vector<uint8_t> bits(k);
+      for (auto& bit : bits) bit = uint8_t(rng.bit());
+      const auto word = htd_model::turbo_encode(bits, desc.f1, desc.f2);
+      const auto noisy = htd_model::bpsk_awgn(word, 0.0, rng);
+      const double scale = 0.6 / (1 + attempt);
+      std::vector<int> sys = clipped_llrs(noisy.sys, scale, limit);
+      std::vector<int> par1 = clipped_llrs(noisy.par1, scale, limit);
+      std::vector<int> par2 = clipped_llrs(noisy.par2, scale, limit);
+      std::array<int, 12> tail{};
+      for (int i = 0; i < 12; ++i) {
+        tail[i] = std::max(-limit, std::min(limit, int(std::lround(noisy.tail[i] * scale))));
+      }
+      auto doubled = [](std::vector<int> values) {
+        for (auto& v : values) v *= 2;
+        return values;
+      };
+      std::array<int, 12> tail2{};
+      for (int i = 0; i < 12; ++i) tail2[i] = 2 * tail[i];
+      desc.tag = tag;
+      JobPtr a = env.make_job_custom(desc, bits, sys, par1, par2, tail);
+      desc.tag = tag + 1;
+      JobPtr b = env.make_job_custom(desc, bits, doubled(sys), doubled(par1), doubled(par2), tail2);
+      // the model must show the pair free of saturation
+      bool linear = a->model.trace.size() == 2 && b->model.trace.size() == 2;
+      for (int h = 0; linear && h < 2; ++h) {
+        for (int i = 0; i < k && linear; ++i) {
+          const int ext = b->model.trace[h].ext[i];
+          if (ext != 2 * a->model.trace[h].ext[i] || std::abs(ext) >= 127) linear = false;
+          if (h == 1 && std::abs(b->sys[i] + b->model.trace[0].ext[i]) > (1 << kLlrWidth) - 1) {
+            linear = false;
+          }
+        }
+      }
+      if (linear) {
+        single = a;
+        twice = b;
+      } else {
+        a->may_decode = false;
+        b->may_decode = false;
+      }
+    }
+    if (!twice) throw TestFailure("no saturation-free LLR set found for K " + std::to_string(k));
+    pairs.emplace_back(single, twice);
+    tag += 2;
+  }
+  for (auto& pair : pairs) {
+    env.submit(pair.first);
+    env.submit(pair.second);
+  }
+  env.finish();
+  for (auto& pair : pairs) {
+    const JobPtr& a = pair.first;
+    const JobPtr& b = pair.second;
+    int differences = 0;
+    for (int h = 0; h < 2; ++h) {
+      if (a->ext_seen.size() < 2 || b->ext_seen.size() < 2) {
+        env.error("extrinsics not recorded for the doubling pair");
+        break;
+      }
+      for (int i = 0; i < a->desc.k; ++i) {
+        if (a->ext_seen[h][i] == 1000 || b->ext_seen[h][i] != 2 * a->ext_seen[h][i]) {
+          if (++differences <= 3) {
+            env.error("doubling: K " + std::to_string(a->desc.k) + " half " + std::to_string(h) +
+                      " position " + std::to_string(i) + ": " + std::to_string(a->ext_seen[h][i]) +
+                      " and " + std::to_string(b->ext_seen[h][i]));
+          }
+        }
+      }
+    }
+  }
+}
+
+// CORNER CASES
+
+HTD_TEST(corner_k40_p1, 100000) {
+  begin(env);
+  std::vector<JobPtr> jobs;
+  int tag = 0;
+  for (int k : {40, 48}) {
+    Descriptor desc = make_desc(env, k, tag++);
+    desc.iter_m1 = 0;
+    jobs.push_back(saturated_job(env, desc));
+    desc = make_desc(env, k, tag++);
+    desc.iter_m1 = 7;
+    jobs.push_back(awgn_job(env, desc, 2.0));
+    desc = make_desc(env, k, tag++);
+    desc.stop_crc = desc.stop_agree = true;
+    jobs.push_back(awgn_job(env, desc, 0.0));
+  }
+  submit_stream(env, jobs);
+  env.finish();
+  for (const auto& job : jobs) {
+    env.check(job->log2p_seen == 0, "K " + std::to_string(job->desc.k) + " decoded with log2p " +
+                                        std::to_string(job->log2p_seen));
+  }
+}
+
+HTD_TEST(corner_all_zero, 200000) {
+  begin(env);
+  std::vector<JobPtr> crc_jobs, other_jobs;
+  const int sizes[] = {40, 1024, 2112, 6144};
+  int tag = 0;
+  for (int k : sizes) {
+    Descriptor desc = make_desc(env, k, tag++);
+    desc.crc_poly = uint32_t(env.rng()()) & 0xFFFFFF;
+    desc.stop_crc = true;
+    JobOptions options;
+    options.channel = ChannelKind::Zero;
+    crc_jobs.push_back(env.make_job(desc, options));
+  }
+  Descriptor agree = make_desc(env, 1024, tag++);
+  agree.stop_agree = true;
+  JobOptions zero;
+  zero.channel = ChannelKind::Zero;
+  other_jobs.push_back(env.make_job(agree, zero));
+  Descriptor limit = make_desc(env, 6144, tag++);
+  limit.iter_m1 = 1;
+  other_jobs.push_back(env.make_job(limit, zero));
+  submit_stream(env, crc_jobs);
+  submit_stream(env, other_jobs);
+  env.finish();
+
+  for (const auto& job : crc_jobs) {
+    const Completion& c = job->completion;
+    env.check(c.halves == 1 && c.stop == htd_model::STOP_CRC && c.crc_pass,
+              "all-zero K " + std::to_string(job->desc.k) + ": " + c.str() +
+                  ", expected 1 half, CRC stop, CRC pass");
+  }
+  env.check(other_jobs[0]->completion.halves == 2 &&
+                other_jobs[0]->completion.stop == htd_model::STOP_AGREE,
+            "all-zero with agreement stop: " + other_jobs[0]->completion.str());
+  env.check(other_jobs[1]->completion.halves == 4 && other_jobs[1]->completion.crc_pass,
+            "all-zero at the limit: " + other_jobs[1]->completion.str());
+  for (const auto& list : {crc_jobs, other_jobs}) {
+    for (const auto& job : list) {
+      env.check(all_zero(job->output_bits) && int(job->output_bits.size()) == job->desc.k,
+                "all-zero input did not decode to zeros");
+    }
+  }
+}
+
+HTD_TEST(corner_tail_saturated, 200000) {
+  begin(env);
+  const int most_negative = -(1 << (kLlrWidth - 1));
+  std::vector<JobPtr> jobs;
+  int tag = 0;
+  for (int k : {40, 1024, 6144}) {
+    for (int variant = 0; variant < 4; ++variant) {
+      Descriptor desc = make_desc(env, k, tag++);
+      desc.iter_m1 = 2;
+      desc.stop_agree = variant == 3;
+      JobPtr job = awgn_job(env, desc, 1.0);
+      const auto word = htd_model::turbo_encode(job->bits, desc.f1, desc.f2);
+      for (int i = 0; i < 12; ++i) {
+        const bool one = word.tail[i] != 0;
+        switch (variant) {
+          case 0: job->tail[i] = most_negative; break;
+          case 1: job->tail[i] = kChanMax; break;
+          case 2: job->tail[i] = one ? most_negative : kChanMax; break;
+          default: job->tail[i] = one ? kChanMax : most_negative; break;
+        }
+      }
+      env.run_model(*job);
+      jobs.push_back(job);
+    }
+  }
+  submit_stream(env, jobs);
+  env.finish();
+}
+
+HTD_TEST(corner_p_change, 300000) {
+  begin(env);
+  env.set_output_ready(1.0);
+  const int sizes[] = {6144, 1008, 4096, 40, 1008, 104, 256, 6144, 48, 4096};
+  std::vector<JobPtr> jobs;
+  int tag = 0;
+  for (int k : sizes) {
+    Descriptor desc = make_desc(env, k, tag++);
+    desc.iter_m1 = env.random_int(0, 2);
+    jobs.push_back(awgn_job(env, desc, 0.8));
+  }
+  submit_stream(env, jobs);
+  env.finish();
+}
+
+HTD_TEST(corner_k544, 200000) {
+  begin(env);
+  std::vector<JobPtr> jobs;
+  int tag = 0;
+  for (int k : {544, 1056, 2112, 4160, 6080, 528, 1088}) {
+    Descriptor desc = make_desc(env, k, tag++);
+    desc.iter_m1 = 2;
+    jobs.push_back(awgn_job(env, desc, 0.8));
+  }
+  submit_stream(env, jobs);
+  env.finish();
+}
+
+HTD_TEST(corner_noiseless_6iter, 200000) {
+  begin(env);
+  std::vector<JobPtr> jobs;
+  int tag = 0;
+  for (int k : {6144, 40, 1024}) {
+    Descriptor desc = make_desc(env, k, tag++);
+    desc.iter_m1 = 5;
+    jobs.push_back(saturated_job(env, desc, true));
+    desc.tag = tag++;
+    jobs.push_back(saturated_job(env, desc, false));
+  }
+  submit_stream(env, jobs);
+  env.finish();
+  for (const auto& job : jobs) {
+    env.check(job->completion.halves == 12 && job->output_bits == job->bits,
+              "noiseless K " + std::to_string(job->desc.k) + ": " + job->completion.str());
+  }
+}
+
+// EARLY STOP
+
+namespace {
+
+void stop_run(Env& env, bool crc, bool agree, const std::vector<double>& points, bool crc_data,
+              int per_point) {
+  std::vector<JobPtr> jobs;
+  int tag = 0;
+  for (double point : points) {
+    for (int k : {1024, 6144}) {
+      for (int i = 0; i < per_point; ++i) {
+        Descriptor desc = make_desc(env, k, tag++);
+        desc.iter_m1 = 7;
+        desc.stop_crc = crc;
+        desc.stop_agree = agree;
+        JobOptions options;
+        options.ebn0_db = point;
+        options.crc_data = crc_data;
+        jobs.push_back(env.make_job(desc, options));
+      }
+    }
+  }
+  submit_stream(env, jobs);
+  env.finish();
+  int reasons[4] = {0, 0, 0, 0};
+  for (const auto& job : jobs) {
+    const Completion& c = job->completion;
+    ++reasons[c.stop & 3];
+    const int limit = 2 * (job->desc.iter_m1 + 1);
+    switch (c.stop) {
+      case htd_model::STOP_CRC:
+        env.check(crc && (c.halves % 2) == 1 && c.crc_pass, "CRC stop: " + c.str());
+        break;
+      case htd_model::STOP_AGREE:
+        env.check(agree && c.halves >= 2, "agreement stop: " + c.str());
+        break;
+      case htd_model::STOP_LIMIT:
+        env.check(c.halves == limit, "limit stop: " + c.str());
+        break;
+      default:
+        env.error("stop reason 0 for an OK job");
+    }
+  }
+  env.note("stops: limit " + std::to_string(reasons[1]) + ", CRC " + std::to_string(reasons[2]) +
+           ", agreement " + std::to_string(reasons[3]));
+  if (crc && crc_data) env.check(reasons[2] > 0, "no CRC stop happened");
+  if (agree && !crc) env.check(reasons[3] > 0, "no agreement stop happened");
+  if (!crc_data) env.check(reasons[2] == 0, "CRC stop on data without a valid CRC");
+}
+
+}  // namespace
+
+HTD_TEST(stop_crc, 400000) {
+  begin(env);
+  stop_run(env, true, false, {0.6, 1.2}, true, 2);
+}
+
+HTD_TEST(stop_agree, 400000) {
+  begin(env);
+  stop_run(env, false, true, {0.6, 1.2}, true, 2);
+}
+
+HTD_TEST(stop_both, 400000) {
+  begin(env);
+  stop_run(env, true, true, {0.0, 0.7, 1.5}, true, 1);
+}
+
+HTD_TEST(stop_crc_fail, 400000) {
+  begin(env);
+  stop_run(env, true, true, {0.3, 1.5}, false, 1);
+}
+
+HTD_TEST(stop_no_bubble, 400000) {
+  begin(env);
+  env.set_output_ready(1.0);
+  std::vector<JobPtr> jobs;
+  for (int i = 0; i < 8; ++i) {
+    Descriptor desc = make_desc(env, 6144, i);
+    desc.iter_m1 = 7;
+    desc.stop_crc = true;
+    desc.stop_agree = i % 2 == 0;
+    jobs.push_back(awgn_job(env, desc, 0.7));
+  }
+  submit_stream(env, jobs);
+  env.finish();
+
+  uint64_t half_gap = 0;
+  for (const auto& job : jobs) {
+    for (size_t h = 1; h < job->halves.size(); ++h) {
+      half_gap = std::max(half_gap, job->halves[h].start_cycle - job->halves[h - 1].last_write_cycle);
+    }
+  }
+  int measured = 0;
+  uint64_t job_gap = 0;
+  for (size_t i = 1; i < jobs.size(); ++i) {
+    const JobData& previous = *jobs[i - 1];
+    const JobData& next = *jobs[i];
+    if (previous.halves.empty() || next.halves.empty()) continue;
+    // only pairs whose input was in before the previous job ended
+    if (next.packet_accepted_cycle >= previous.halves.back().last_write_cycle) continue;
+    ++measured;
+    job_gap = std::max(job_gap, next.halves.front().start_cycle - previous.halves.back().last_write_cycle);
+  }
+  env.note("largest gap between halves " + std::to_string(half_gap) + ", between jobs " +
+           std::to_string(job_gap) + " over " + std::to_string(measured) + " job pairs");
+  env.check(half_gap > 0, "no half gap measured");
+  env.check(measured > 0, "no job pair with its input ahead");
+  env.check(job_gap <= half_gap + 8, "bubble between jobs: job gap " + std::to_string(job_gap) +
+                                         " against half gap " + std::to_string(half_gap));
+}
+
+}  // namespace tb

@@ -1,0 +1,540 @@
+#include <algorithm>
+#include <set>
+
+#include "tb_tests.h"
+
+namespace tb {
+namespace {
+
+enum IllegalRule { RULE_K, RULE_F1_EVEN, RULE_F2_ODD, RULE_F1_RANGE, RULE_F2_RANGE, RULE_COUNT };
+
+Descriptor illegal_desc(Env& env, int rule, int tag) {
+  static const int bad_k[] = {0, 8, 39, 41, 520, 530, 1000, 1040, 2050, 2080, 6145, 6208, 8191};
+  Descriptor desc = make_desc(env, 1024, tag);
+  switch (rule) {
+    case RULE_K: desc.k = bad_k[env.random_int(0, 12)]; break;
+    case RULE_F1_EVEN: desc.f1 = 2 * env.random_int(1, desc.k / 2 - 1); break;
+    case RULE_F2_ODD: desc.f2 = 2 * env.random_int(0, desc.k / 2 - 1) + 1; break;
+    case RULE_F1_RANGE: desc.f1 = desc.k + 1 + 2 * env.random_int(0, 100); break;
+    default: desc.f2 = desc.k + 2 * env.random_int(0, 100); break;
+  }
+  if (descriptor_legal(desc)) throw TestFailure("illegal descriptor generator made a legal one");
+  return desc;
+}
+
+JobPtr small_job(Env& env, int tag) {
+  static const int sizes[] = {40, 64, 200, 512, 1024};
+  Descriptor desc = make_desc(env, sizes[env.random_int(0, 4)], tag);
+  desc.iter_m1 = env.random_int(0, 2);
+  return awgn_job(env, desc, 1.0);
+}
+
+void expect_abort(const JobPtr& job, bool may_decode) {
+  job->expect_status = JOB_ABORTED;
+  job->may_decode = may_decode;
+}
+
+void expect_input_error(const JobPtr& job) {
+  job->expect_status = JOB_INPUT_ERROR;
+  job->may_decode = false;
+}
+
+uint32_t read_status(Env& env) { return env.apb_read_expect(REG_STATUS); }
+
+void check_sticky(Env& env, uint32_t bit, bool expected, const char* what) {
+  const uint32_t status = read_status(env);
+  if (bool(status & bit) != expected) {
+    env.error(std::string("STATUS ") + hex(status) + ": " + what + " expected " +
+              (expected ? "set" : "clear"));
+  }
+  if (expected) env.apb_write_expect(REG_STATUS, bit, false);
+}
+
+}  // namespace
+
+// MIXED TRAFFIC
+
+HTD_TEST(mixed_random, 600000) {
+  begin(env);
+  const int count = int(env.plusarg_int("jobs", 24));
+  env.set_watchdog(uint64_t(count) * 4000 + 50000);
+  env.set_input_gaps(0.2);
+  env.set_output_ready(0.7);
+  const std::vector<int> legal = htd_model::legal_k_values();
+  std::vector<JobPtr> jobs;
+  for (int i = 0; i < count; ++i) {
+    if (env.chance(0.12)) {
+      jobs.push_back(env.make_rejected(illegal_desc(env, env.random_int(0, RULE_COUNT - 1), i)));
+      continue;
+    }
+    const int k = env.chance(0.7) ? legal[env.random_int(0, 59)] : legal[env.random_int(0, int(legal.size()) - 1)];
+    Descriptor desc = make_desc(env, k, i);
+    desc.iter_m1 = env.random_int(0, 7);
+    desc.stop_crc = env.chance(0.5);
+    desc.stop_agree = env.chance(0.5);
+    desc.scale_off = env.chance(0.2);
+    desc.crc_poly = env.chance(0.5) ? htd_model::CRC24A_POLY : htd_model::CRC24B_POLY;
+    jobs.push_back(awgn_job(env, desc, env.random_int(0, 20) * 0.1));
+  }
+  submit_stream(env, jobs);
+  env.finish();
+  std::set<int> lanes;
+  for (const auto& job : jobs) {
+    if (job->log2p_seen >= 0) lanes.insert(job->log2p_seen);
+  }
+  env.note(std::to_string(lanes.size()) + " different P values decoded");
+}
+
+HTD_TEST(mixed_rejected, 300000) {
+  begin(env);
+  std::vector<JobPtr> jobs;
+  int tag = 0;
+  for (int round = 0; round < 2; ++round) {
+    for (int rule = 0; rule < RULE_COUNT; ++rule) {
+      jobs.push_back(env.make_rejected(illegal_desc(env, rule, tag++)));
+      jobs.push_back(small_job(env, tag++));
+    }
+  }
+  // two rejected pushes in a row, then a long job
+  jobs.push_back(env.make_rejected(illegal_desc(env, RULE_K, tag++)));
+  jobs.push_back(env.make_rejected(illegal_desc(env, RULE_F2_ODD, tag++)));
+  Descriptor big = make_desc(env, 6144, tag++);
+  big.iter_m1 = 1;
+  jobs.push_back(awgn_job(env, big, 0.8));
+  submit_stream(env, jobs);
+
+  // a legal pair that is not a permutation decodes to unspecified bits
+  Descriptor odd = make_desc(env, 40, tag++);
+  bool found = false;
+  for (int f1 = 1; f1 < 40 && !found; f1 += 2) {
+    for (int f2 = 0; f2 < 40 && !found; f2 += 2) {
+      if (!htd_model::qpp_is_permutation(40, f1, f2)) {
+        odd.f1 = f1;
+        odd.f2 = f2;
+        found = true;
+      }
+    }
+  }
+  if (!found) throw TestFailure("no non-permutation pair for K 40");
+  odd.iter_m1 = 1;
+  JobOptions options;
+  options.crc_data = false;
+  JobPtr nonperm = env.make_job(odd, options);
+  nonperm->exact = false;
+  env.submit(nonperm);
+  good_jobs(env, 3, tag);
+  env.finish();
+}
+
+HTD_TEST(mixed_iterations, 300000) {
+  begin(env);
+  std::vector<JobPtr> limit_jobs, stop_jobs;
+  int tag = 0;
+  for (int iter = 0; iter < 8; ++iter) {
+    for (int k : {40, 512}) {
+      Descriptor desc = make_desc(env, k, tag++);
+      desc.iter_m1 = iter;
+      limit_jobs.push_back(awgn_job(env, desc, 1.0));
+    }
+    Descriptor desc = make_desc(env, 1024, tag++);
+    desc.iter_m1 = iter;
+    desc.stop_crc = desc.stop_agree = true;
+    stop_jobs.push_back(awgn_job(env, desc, 0.3));
+  }
+  submit_stream(env, limit_jobs);
+  submit_stream(env, stop_jobs);
+  env.finish();
+  for (const auto& job : limit_jobs) {
+    const int halves = 2 * (job->desc.iter_m1 + 1);
+    env.check(job->completion.halves == halves && job->completion.stop == htd_model::STOP_LIMIT,
+              "iter_m1 " + std::to_string(job->desc.iter_m1) + ": " + job->completion.str());
+  }
+  for (const auto& job : stop_jobs) {
+    env.check(job->completion.halves <= 2 * (job->desc.iter_m1 + 1),
+              "iter_m1 " + std::to_string(job->desc.iter_m1) + ": " + job->completion.str());
+  }
+}
+
+// ROBUSTNESS
+
+HTD_TEST(robust_backpressure, 400000) {
+  begin(env);
+  env.set_input_gaps(0.4);
+  env.set_output_ready(0.15);
+  good_jobs(env, 8, 0);
+  env.set_output_ready(0.6);
+  good_jobs(env, 6, 50);
+  env.finish();
+}
+
+HTD_TEST(abort_queued, 200000) {
+  begin(env);
+  JobPtr victim = small_job(env, 10);
+  env.push(victim);
+  expect_abort(victim, false);
+  env.abort(10);
+  good_jobs(env, 3, 11);
+  env.finish();
+}
+
+HTD_TEST(abort_loading, 200000) {
+  begin(env);
+  Descriptor desc = make_desc(env, 6144, 20);
+  desc.iter_m1 = 1;
+  JobPtr victim = awgn_job(env, desc, 1.0);
+  env.push(victim);
+  LlrPacket packet = env.build_packet(*victim, true);
+  const size_t cut = 100;
+  env.send_beats(LlrPacket(packet.begin(), packet.begin() + cut));
+  const uint64_t start = env.beats_accepted();
+  env.run_until([&] { return env.beats_accepted() >= start + cut; }, 20000, "first beats");
+  expect_abort(victim, false);
+  env.abort(20);
+  env.send_beats(LlrPacket(packet.begin() + cut, packet.end()));
+  good_jobs(env, 3, 21);
+  env.finish();
+}
+
+HTD_TEST(abort_loaded, 200000) {
+  begin(env);
+  Descriptor long_desc = make_desc(env, 6144, 30);
+  long_desc.iter_m1 = 7;
+  JobPtr busy = awgn_job(env, long_desc, 0.5);
+  JobPtr victim = small_job(env, 31);
+  env.submit(busy);
+  env.submit(victim);
+  env.run_until([&] { return victim->packet_done && busy->decode_started; }, 50000, "loaded job");
+  env.run(20);
+  env.check(!victim->decode_started, "victim started decoding early");
+  expect_abort(victim, false);
+  env.abort(31);
+  good_jobs(env, 3, 32);
+  env.finish();
+}
+
+HTD_TEST(abort_decoding, 200000) {
+  begin(env);
+  Descriptor desc = make_desc(env, 6144, 40);
+  desc.iter_m1 = 7;
+  JobPtr victim = awgn_job(env, desc, 0.5);
+  env.submit(victim);
+  good_jobs(env, 2, 41);
+  env.run_until([&] {
+    return env.decoding_job() == victim && env.decoding_half() == 3 && env.decoding_half_writes() >= 60;
+  }, 50000, "half 3 of the victim");
+  expect_abort(victim, true);
+  env.abort(40);
+  good_jobs(env, 2, 43);
+  env.finish();
+  env.check(victim->completion.halves == 3, "aborted mid-half 3: " + victim->completion.str());
+}
+
+HTD_TEST(abort_half_boundary, 200000) {
+  begin(env);
+  Descriptor desc = make_desc(env, 1024, 50);
+  desc.iter_m1 = 5;
+  JobPtr victim = awgn_job(env, desc, 0.5);
+  expect_abort(victim, true);
+  victim->abort_sent = true;
+  bool posted = false;
+  env.set_hook([&] {
+    if (!posted && victim->halves_done == 2) {
+      posted = true;
+      env.apb_post(true, REG_ABORT, 50, 0xF, nullptr);
+    }
+  });
+  env.submit(victim);
+  good_jobs(env, 3, 51);
+  env.finish();
+  env.set_hook(nullptr);
+  env.check(victim->completion.halves == 2, "aborted after half 1: " + victim->completion.str());
+}
+
+HTD_TEST(abort_output, 200000) {
+  begin(env);
+  Descriptor desc = make_desc(env, 6144, 60);
+  desc.iter_m1 = 0;
+  JobPtr job = awgn_job(env, desc, 1.0);
+  env.set_output_ready(0.0);
+  env.submit(job);
+  env.run_until([&] { return job->halves_done == 2; }, 50000, "last half");
+  env.run(100);
+  env.abort(60);
+  env.set_output_ready(0.5);
+  good_jobs(env, 2, 61);
+  env.finish();
+  check_sticky(env, STATUS_ABORT_NO_MATCH, true, "ABORT_NO_MATCH after a late abort");
+}
+
+HTD_TEST(abort_no_match, 200000) {
+  begin(env);
+  good_jobs(env, 2, 70);
+  env.abort(99);
+  good_jobs(env, 2, 72);
+  env.finish();
+  check_sticky(env, STATUS_ABORT_NO_MATCH, true, "ABORT_NO_MATCH");
+  check_sticky(env, STATUS_ABORT_NO_MATCH, false, "ABORT_NO_MATCH after clear");
+}
+
+HTD_TEST(reset_mid_traffic, 400000) {
+  begin(env);
+  env.set_output_ready(0.7);
+  good_jobs(env, 6, 0);
+  env.run(env.random_int(2000, 9000));
+  env.clear_input();
+  env.reset(3);
+  env.check(env.apb_read_expect(REG_LEVEL) == 0, "LEVEL not zero after reset");
+  env.check(env.apb_read_expect(REG_STATUS) == 0, "STATUS not zero after reset");
+  env.check(env.apb_read_expect(REG_DESC_K) == 0, "DESC_K not zero after reset");
+  env.check(env.apb_read_expect(REG_DESC_F) == 0, "DESC_F not zero after reset");
+  env.check(env.apb_read_expect(REG_DESC_CRC) == 0, "DESC_CRC not zero after reset");
+  env.check(env.apb_read_expect(REG_IRQ_ENABLE) == 0, "IRQ_ENABLE not zero after reset");
+  env.check(env.apb_read_expect(REG_STAT_JOBS_OK) == 0, "STAT_JOBS_OK not zero after reset");
+  env.check(env.apb_read_expect(REG_STAT_HALVES) == 0, "STAT_HALVES not zero after reset");
+  begin(env);
+  good_jobs(env, 4, 0);
+  env.finish();
+}
+
+HTD_TEST(reset_first_cycle, 200000) {
+  begin(env);
+  Descriptor desc = make_desc(env, 256, 5);
+  desc.iter_m1 = 1;
+  JobPtr job = awgn_job(env, desc, 1.0);
+
+  // lone beat and a packet waiting at the port through the reset
+  env.assert_reset();
+  LlrBeat lone;
+  lone.tag = 77;
+  lone.last = true;
+  env.send_beats({lone});
+  env.send_packet(job);
+  env.run(3);
+  env.release_reset();
+  const uint64_t release = env.cycle();
+  Env::ApbResult id;
+  bool done = false;
+  env.apb_post(false, REG_ID, 0, 0, [&](const Env::ApbResult& r) {
+    id = r;
+    done = true;
+  });
+  env.run_until([&] { return done; }, 20, "first access after reset");
+  env.check(id.data == kIdValue && !id.error, "first read after reset returned " + hex(id.data));
+  env.check(id.cycle == release + 3, "first access took until cycle " + std::to_string(id.cycle - release) +
+                                         " after release");
+  env.run_until([&] { return env.beats_accepted() >= 1; }, 100, "lone beat");
+  check_sticky(env, STATUS_UNKNOWN_PACKET, true, "UNKNOWN_PACKET after a lone beat");
+  env.set_poll_mode(Env::PollMode::Level);
+  env.push(job);
+  good_jobs(env, 2, 6);
+  env.finish();
+}
+
+// FRAMING ERRORS
+
+HTD_TEST(frame_early_tlast, 300000) {
+  begin(env);
+  int tag = 0;
+  for (int variant = 0; variant < 3; ++variant) {
+    JobPtr bad = small_job(env, tag++);
+    LlrPacket packet = env.build_packet(*bad, true);
+    size_t length = variant == 0 ? 1 : variant == 1 ? packet.size() / 2 : packet.size() - 1;
+    packet.resize(length);
+    packet.back().last = true;
+    expect_input_error(bad);
+    env.push(bad);
+    env.send_beats(packet);
+    env.submit(small_job(env, tag++));
+  }
+  env.finish();
+}
+
+HTD_TEST(frame_missing_tlast, 300000) {
+  begin(env);
+  JobPtr bad = small_job(env, 1);
+  LlrPacket packet = env.build_packet(*bad, true);
+  packet.back().last = false;
+  LlrBeat extra = packet.back();
+  packet.push_back(extra);
+  extra.last = true;
+  packet.push_back(extra);
+  expect_input_error(bad);
+  env.push(bad);
+  env.send_beats(packet);
+  good_jobs(env, 3, 2);
+  env.finish();
+}
+
+HTD_TEST(frame_tag_change, 300000) {
+  begin(env);
+  JobPtr bad = small_job(env, 1);
+  LlrPacket packet = env.build_packet(*bad, true);
+  for (size_t i = packet.size() / 2; i < packet.size(); ++i) packet[i].tag = 101;
+  expect_input_error(bad);
+  env.push(bad);
+  env.send_beats(packet);
+  good_jobs(env, 3, 2);
+  env.finish();
+}
+
+HTD_TEST(frame_sop_inside, 300000) {
+  begin(env);
+  JobPtr bad = small_job(env, 1);
+  JobPtr next = small_job(env, 2);
+  LlrPacket packet = env.build_packet(*bad, true);
+  packet.resize(packet.size() / 2);
+  expect_input_error(bad);
+  env.push(bad);
+  env.push(next);
+  env.send_beats(packet);
+  env.send_packet(next);
+  good_jobs(env, 2, 3);
+  env.finish();
+}
+
+HTD_TEST(frame_unknown_tag, 300000) {
+  begin(env);
+  JobPtr job = small_job(env, 1);
+  env.push(job);
+  JobPtr stranger = small_job(env, 200);
+  env.send_beats(env.build_packet(*stranger, true));
+  env.send_packet(job);
+  good_jobs(env, 2, 2);
+  env.finish();
+  check_sticky(env, STATUS_UNKNOWN_PACKET, true, "UNKNOWN_PACKET");
+}
+
+HTD_TEST(frame_later_job, 300000) {
+  begin(env);
+  JobPtr first = small_job(env, 1);
+  JobPtr second = small_job(env, 2);
+  JobPtr third = small_job(env, 3);
+  expect_input_error(first);
+  expect_input_error(second);
+  env.push(first);
+  env.push(second);
+  env.push(third);
+  env.send_packet(third);
+  env.send_beats(env.build_packet(*first, true));
+  env.send_beats(env.build_packet(*second, true));
+  good_jobs(env, 2, 4);
+  env.finish();
+}
+
+HTD_TEST(frame_before_desc, 300000) {
+  begin(env);
+  JobPtr job = small_job(env, 7);
+  env.send_packet(job);
+  env.run(500);
+  // The input buffer may take two beats; the packet must then be held.
+  env.check(env.beats_accepted() <= 2, "more than two beats were accepted with no job");
+  env.push(job);
+  good_jobs(env, 2, 8);
+  env.finish();
+}
+
+HTD_TEST(frame_rejected_desc, 300000) {
+  begin(env);
+  JobPtr rejected = env.make_rejected(illegal_desc(env, RULE_F1_EVEN, 9));
+  JobPtr job = small_job(env, 10);
+  env.push(rejected);
+  env.push(job);
+  LlrPacket stray = env.build_packet(*small_job(env, 9), true);
+  env.send_beats(stray);
+  env.send_packet(job);
+  good_jobs(env, 2, 11);
+  env.finish();
+  check_sticky(env, STATUS_UNKNOWN_PACKET, true, "UNKNOWN_PACKET");
+}
+
+HTD_TEST(frame_reset_mid_packet, 300000) {
+  begin(env);
+  Descriptor desc = make_desc(env, 6144, 1);
+  desc.iter_m1 = 0;
+  JobPtr cut = awgn_job(env, desc, 1.0);
+  env.submit(cut);
+  env.run_until([&] { return env.beats_accepted() >= 200; }, 20000, "part of the packet");
+  env.reset(3);
+  env.run_until([&] { return env.input_idle(); }, 20000, "rest of the cut packet");
+  env.run(10);
+  check_sticky(env, STATUS_UNKNOWN_PACKET, true, "UNKNOWN_PACKET after the cut packet");
+  begin(env);
+  good_jobs(env, 3, 1);
+  env.finish();
+}
+
+// JOB PAIRS
+
+HTD_TEST(pair_long_short, 200000) {
+  begin(env);
+  Descriptor long_desc = make_desc(env, 6144, 1);
+  long_desc.iter_m1 = 5;
+  Descriptor short_desc = make_desc(env, 40, 2);
+  short_desc.iter_m1 = 7;
+  short_desc.stop_agree = true;
+  env.submit(awgn_job(env, long_desc, 0.6));
+  JobPtr short_job = saturated_job(env, short_desc);
+  env.submit(short_job);
+  env.finish();
+  env.check(short_job->completion.stop == htd_model::STOP_AGREE,
+            "short job after a long one: " + short_job->completion.str());
+}
+
+HTD_TEST(pair_crc_polys, 200000) {
+  begin(env);
+  std::vector<JobPtr> jobs;
+  const uint32_t polys[] = {htd_model::CRC24A_POLY, htd_model::CRC24B_POLY};
+  int tag = 0;
+  for (int round = 0; round < 2; ++round) {
+    for (uint32_t poly : polys) {
+      Descriptor desc = make_desc(env, 1024, tag++);
+      desc.crc_poly = poly;
+      desc.iter_m1 = round;  // limit ends on an interleaved half
+      jobs.push_back(awgn_job(env, desc, 1.5));
+    }
+  }
+  // data protected by the other polynomial
+  Descriptor desc = make_desc(env, 1024, tag++);
+  desc.crc_poly = htd_model::CRC24A_POLY;
+  JobPtr crossed = awgn_job(env, desc, 1.5);
+  crossed->desc.crc_poly = htd_model::CRC24B_POLY;
+  env.run_model(*crossed);
+  jobs.push_back(crossed);
+  submit_stream(env, jobs);
+  env.finish();
+  for (size_t i = 0; i + 1 < jobs.size(); ++i) {
+    env.check(jobs[i]->completion.stop == htd_model::STOP_LIMIT &&
+                  jobs[i]->completion.halves % 2 == 0,
+              "job ending on an interleaved half: " + jobs[i]->completion.str());
+  }
+}
+
+HTD_TEST(tag_reuse_after_abort, 200000) {
+  begin(env);
+  // reservation cleared by dropping the aborted job's packet
+  JobPtr first = small_job(env, 5);
+  env.push(first);
+  expect_abort(first, false);
+  env.abort(5);
+  JobPtr refused = env.make_rejected(small_job(env, 5)->desc);
+  env.push(refused);
+  env.send_beats(env.build_packet(*first, true));
+  JobPtr other = small_job(env, 6);
+  env.submit(other);
+  env.run_until([&] { return other->packet_done; }, 50000, "packet after the dropped one");
+  JobPtr reused = small_job(env, 5);
+  env.submit(reused);
+
+  // reservation cleared by a later job's packet
+  JobPtr second = small_job(env, 8);
+  env.push(second);
+  expect_abort(second, false);
+  env.abort(8);
+  JobPtr later = small_job(env, 9);
+  env.submit(later);
+  env.run_until([&] { return later->packet_done; }, 50000, "later packet");
+  env.submit(small_job(env, 8));
+  env.finish();
+}
+
+}  // namespace tb

@@ -1,0 +1,335 @@
+#include "tb_tests.h"
+
+namespace tb {
+namespace {
+
+const uint32_t kUnmapped[] = {0x02C, 0x030, 0x034, 0x038, 0x03C, 0x064, 0x068, 0x100, 0x800, 0xFFC};
+const uint32_t kReadOnly[] = {REG_ID, REG_CONFIG, REG_LEVEL, REG_COMPLETION, REG_STAT_JOBS_OK,
+                              REG_STAT_JOBS_REJECTED, REG_STAT_JOBS_ABORTED,
+                              REG_STAT_JOBS_INPUT_ERROR, REG_STAT_CRC_PASS, REG_STAT_HALVES,
+                              REG_STAT_SISO_BUSY, REG_STAT_CYCLES};
+
+uint32_t strobe_mask(uint32_t strobe) {
+  uint32_t mask = 0;
+  for (int byte = 0; byte < 4; ++byte) {
+    if (strobe & (1u << byte)) mask |= 0xFFu << (8 * byte);
+  }
+  return mask;
+}
+
+void expect_read(Env& env, uint32_t address, uint32_t mask, uint32_t expected, const char* what) {
+  const uint32_t value = env.apb_read_expect(address) & mask;
+  if (value != (expected & mask)) {
+    env.error(std::string(what) + " reads " + hex(value) + ", expected " + hex(expected & mask));
+  }
+}
+
+void wait_for_irq(Env& env, bool level, const char* what) {
+  for (int i = 0; i < 8 && env.irq() != level; ++i) env.step();
+  env.run(2);
+  if (env.irq() != level) env.error(std::string("irq not ") + (level ? "high" : "low") + " " + what);
+}
+
+// One lone non-sop beat is accepted, dropped and flagged.
+void stray_beat(Env& env) {
+  LlrBeat beat;
+  beat.tag = 3;
+  beat.last = true;
+  const uint64_t before = env.beats_accepted();
+  env.send_beats({beat});
+  env.run_until([&] { return env.beats_accepted() > before; }, 200, "stray beat");
+  env.run(4);
+}
+
+}  // namespace
+
+HTD_TEST(reg_id_config, 20000) {
+  begin(env);
+  expect_read(env, REG_ID, ~0u, kIdValue, "ID");
+  const uint32_t config = env.apb_read_expect(REG_CONFIG);
+  const uint32_t expected = uint32_t(kNumSiso) | (uint32_t(kWindowLen) << 8) |
+                            (uint32_t(kLlrWidth) << 16) | (16u << 24);
+  const uint32_t mask = 0x1Fu | (0xFFu << 8) | (0xFu << 16) | (0x1Fu << 24);
+  if ((config & mask) != expected) env.error("CONFIG reads " + hex(config) + ", expected " + hex(expected));
+  for (uint32_t address : {uint32_t(REG_DESC_PUSH), uint32_t(REG_ABORT), uint32_t(REG_STAT_CLEAR)}) {
+    expect_read(env, address, ~0u, 0, "write-only register");
+  }
+  // address bits 1:0 are ignored
+  expect_read(env, REG_ID | 3, ~0u, kIdValue, "ID at an unaligned address");
+  expect_read(env, REG_LEVEL, ~0u, 0, "LEVEL after reset");
+  expect_read(env, REG_STATUS, ~0u, 0, "STATUS after reset");
+}
+
+HTD_TEST(reg_strobes, 20000) {
+  begin(env);
+  struct Field {
+    uint32_t address;
+    uint32_t mask;
+  };
+  const Field fields[] = {{REG_DESC_K, 0x1FFF},
+                          {REG_DESC_F, 0x1FFF1FFF},
+                          {REG_DESC_CRC, 0xFFFFFF},
+                          {REG_IRQ_ENABLE, 0x10F}};
+  for (const Field& field : fields) {
+    uint32_t model = 0;
+    env.apb_write_expect(field.address, 0, false);
+    for (int trial = 0; trial < 24; ++trial) {
+      const uint32_t data = uint32_t(env.rng()());
+      const uint32_t strobe = uint32_t(env.random_int(0, 15));
+      env.apb_write_expect(field.address, data, false, strobe);
+      const uint32_t bytes = strobe_mask(strobe);
+      model = (model & ~bytes) | (data & bytes);
+      expect_read(env, field.address, field.mask, model, ("register " + hex(field.address)).c_str());
+    }
+  }
+  env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
+}
+
+HTD_TEST(reg_pslverr, 100000) {
+  begin(env);
+  env.set_polling(false);
+  for (uint32_t address : kUnmapped) {
+    env.apb_read_expect(address, true);
+    env.apb_write_expect(address, 0xFFFFFFFF, true);
+  }
+  for (uint32_t address : kReadOnly) {
+    if (address == REG_COMPLETION) continue;
+    env.apb_write_expect(address, 0xFFFFFFFF, true);
+  }
+  expect_read(env, REG_STATUS, ~0u, 0, "STATUS after error accesses");
+
+  // empty completion FIFO
+  env.apb_read_expect(REG_COMPLETION, true);
+  expect_read(env, REG_STATUS, 0x10F, STATUS_COMP_EMPTY, "STATUS after an empty pop");
+  env.apb_write_expect(REG_STATUS, STATUS_COMP_EMPTY, false);
+
+  // command writes with partial strobes
+  JobPtr job = env.make_rejected(Descriptor{});
+  env.apb_write_expect(REG_DESC_K, 39, false);
+  for (uint32_t strobe : {0x0u, 0x1u, 0x7u, 0xEu}) {
+    env.apb_write_expect(REG_DESC_PUSH, job->desc.push_word(), true, strobe);
+    env.apb_write_expect(REG_ABORT, 0x55, true, strobe);
+    env.apb_write_expect(REG_STAT_CLEAR, 1, true, strobe);
+  }
+  env.run(4);
+  expect_read(env, REG_LEVEL, ~0u, 0, "LEVEL after partial pushes");
+  expect_read(env, REG_STATUS, ~0u, 0, "STATUS after partial aborts");
+
+  // a completion in the FIFO is not popped by a write
+  Descriptor bad;
+  bad.k = 39;
+  env.set_polling(false);
+  env.push(env.make_rejected(bad));
+  env.run(4);
+  env.apb_write_expect(REG_COMPLETION, 0, true);
+  expect_read(env, REG_LEVEL, 0x1F00, 1u << 8, "LEVEL after a write to COMPLETION");
+  env.set_polling(true);
+  env.finish();
+
+  // stats survive a partial clear
+  expect_read(env, REG_STAT_JOBS_REJECTED, ~0u, 1, "STAT_JOBS_REJECTED");
+  env.apb_write_expect(REG_STAT_CLEAR, 1, true, 0x1);
+  expect_read(env, REG_STAT_JOBS_REJECTED, ~0u, 1, "STAT_JOBS_REJECTED after partial clear");
+  env.apb_write_expect(REG_STAT_CLEAR, 1, false);
+  expect_read(env, REG_STAT_JOBS_REJECTED, ~0u, 0, "STAT_JOBS_REJECTED after clear");
+}
+
+HTD_TEST(reg_level_full, 300000) {
+  begin(env);
+  env.set_polling(false);
+
+  // sixteen jobs waiting for input fill the slots
+  std::vector<JobPtr> jobs;
+  for (int i = 0; i < kSlots; ++i) {
+    Descriptor desc = make_desc(env, 40, i);
+    desc.iter_m1 = 0;
+    jobs.push_back(awgn_job(env, desc, 1.0));
+    env.push(jobs.back());
+    expect_read(env, REG_LEVEL, ~0u, uint32_t(i + 1), "LEVEL while filling slots");
+  }
+  Descriptor desc = make_desc(env, 40, 99);
+  env.push(awgn_job(env, desc, 1.0), true);
+  expect_read(env, REG_STATUS, 0x10F, STATUS_SLOT_FULL, "STATUS after a push to full slots");
+  env.apb_write_expect(REG_STATUS, STATUS_SLOT_FULL, false);
+
+  // decoded completions collect in the FIFO
+  for (const auto& job : jobs) env.send_packet(job);
+  uint32_t level = 0;
+  for (int i = 0; i < 200 && level != (16u << 8); ++i) {
+    env.run(200);
+    level = env.apb_read_expect(REG_LEVEL);
+  }
+  if (level != (16u << 8)) env.error("LEVEL " + hex(level) + " with sixteen completions waiting");
+  env.set_polling(true);
+  env.drain();
+  env.set_polling(false);
+
+  // rejected pushes fill the FIFO, then wait in their slots
+  Descriptor bad;
+  bad.k = 41;
+  for (int i = 0; i < 2 * kSlots; ++i) {
+    bad.tag = 100 + i;
+    env.push(env.make_rejected(bad));
+    env.run(3);
+    const uint32_t expected = i < kSlots ? uint32_t(i + 1) << 8 : (16u << 8) | uint32_t(i + 1 - kSlots);
+    expect_read(env, REG_LEVEL, ~0u, expected, "LEVEL while filling the FIFO");
+  }
+  bad.tag = 200;
+  env.push(env.make_rejected(bad), true);
+  expect_read(env, REG_STATUS, 0x10F, STATUS_SLOT_FULL | STATUS_COMP_AVAILABLE, "STATUS when full");
+  env.pop_completion();
+  env.run(4);
+  expect_read(env, REG_LEVEL, ~0u, (16u << 8) | 15u, "LEVEL after one pop");
+  env.set_polling(true);
+  env.finish();
+}
+
+HTD_TEST(reg_status_w1c, 300000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+
+  env.apb_read_expect(REG_COMPLETION, true);
+  stray_beat(env);
+  env.abort(200);
+  std::vector<JobPtr> jobs;
+  for (int i = 0; i < kSlots; ++i) {
+    Descriptor desc = make_desc(env, 40, i);
+    desc.iter_m1 = 0;
+    jobs.push_back(awgn_job(env, desc, 1.0));
+    env.push(jobs.back());
+  }
+  Descriptor desc = make_desc(env, 40, 99);
+  env.push(awgn_job(env, desc, 1.0), true);
+  expect_read(env, REG_STATUS, ~0u, 0xF, "STATUS with every sticky bit set");
+
+  uint32_t model = 0xF;
+  env.apb_write_expect(REG_STATUS, 0, false);
+  expect_read(env, REG_STATUS, ~0u, model, "STATUS after writing zero");
+  for (uint32_t bit : {STATUS_UNKNOWN_PACKET, STATUS_SLOT_FULL, STATUS_ABORT_NO_MATCH, STATUS_COMP_EMPTY}) {
+    env.apb_write_expect(REG_STATUS, bit, false);
+    model &= ~bit;
+    expect_read(env, REG_STATUS, ~0u, model, "STATUS after clearing one bit");
+  }
+
+  // the FIFO level bit ignores writes
+  for (const auto& job : jobs) env.send_packet(job);
+  env.run_until([&] { return (env.apb_read_expect(REG_STATUS) & STATUS_COMP_AVAILABLE) != 0; }, 50000,
+                "a completion");
+  env.apb_write_expect(REG_STATUS, STATUS_COMP_AVAILABLE, false);
+  expect_read(env, REG_STATUS, STATUS_COMP_AVAILABLE, STATUS_COMP_AVAILABLE, "COMP_AVAILABLE after a write");
+  env.set_polling(true);
+  env.finish();
+  expect_read(env, REG_STATUS, ~0u, 0, "STATUS after every pop");
+}
+
+HTD_TEST(reg_irq, 300000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+  wait_for_irq(env, false, "after reset");
+
+  struct Cause {
+    uint32_t bit;
+    std::function<void()> make;
+  };
+  std::vector<JobPtr> jobs;
+  const Cause causes[] = {
+      {STATUS_COMP_EMPTY, [&] { env.apb_read_expect(REG_COMPLETION, true); }},
+      {STATUS_UNKNOWN_PACKET, [&] { stray_beat(env); }},
+      {STATUS_ABORT_NO_MATCH, [&] { env.abort(201); }},
+      {STATUS_SLOT_FULL,
+       [&] {
+         for (int i = 0; i < kSlots; ++i) {
+           Descriptor desc = make_desc(env, 40, i);
+           desc.iter_m1 = 0;
+           jobs.push_back(awgn_job(env, desc, 1.0));
+           env.push(jobs.back());
+         }
+         env.push(awgn_job(env, make_desc(env, 40, 99), 1.0), true);
+       }},
+  };
+  for (const Cause& cause : causes) {
+    env.apb_write_expect(REG_IRQ_ENABLE, 0x10F & ~cause.bit, false);
+    cause.make();
+    wait_for_irq(env, false, ("with bit " + hex(cause.bit) + " masked").c_str());
+    env.apb_write_expect(REG_IRQ_ENABLE, cause.bit, false);
+    wait_for_irq(env, true, ("with bit " + hex(cause.bit) + " enabled").c_str());
+    env.apb_write_expect(REG_STATUS, cause.bit, false);
+    wait_for_irq(env, false, ("after clearing bit " + hex(cause.bit)).c_str());
+  }
+
+  // completion level
+  env.apb_write_expect(REG_IRQ_ENABLE, STATUS_COMP_AVAILABLE, false);
+  for (const auto& job : jobs) env.send_packet(job);
+  env.run_until([&] { return env.irq(); }, 50000, "irq from a completion");
+  env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
+  wait_for_irq(env, false, "with COMP_AVAILABLE masked");
+  env.set_poll_mode(Env::PollMode::Irq);
+  env.set_polling(true);
+  env.finish();
+  wait_for_irq(env, false, "with the FIFO empty");
+}
+
+HTD_TEST(reg_stats, 400000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+
+  std::vector<JobPtr> jobs;
+  int tag = 0;
+  for (int k : {40, 1024, 6144}) {
+    Descriptor desc = make_desc(env, k, tag++);
+    desc.iter_m1 = 1;
+    desc.stop_crc = k == 1024;
+    jobs.push_back(awgn_job(env, desc, 1.5));
+  }
+  Descriptor bad;
+  bad.k = 39;
+  bad.tag = tag++;
+  jobs.push_back(env.make_rejected(bad));
+  submit_stream(env, jobs);
+  JobPtr aborted = awgn_job(env, make_desc(env, 40, tag++), 1.0);
+  env.push(aborted);
+  aborted->expect_status = JOB_ABORTED;
+  aborted->may_decode = false;
+  env.abort(aborted->desc.tag);
+  JobPtr broken = awgn_job(env, make_desc(env, 40, tag++), 1.0);
+  broken->expect_status = JOB_INPUT_ERROR;
+  broken->may_decode = false;
+  env.push(broken);
+  LlrPacket packet = env.build_packet(*broken, true);
+  packet.resize(2);
+  packet.back().last = true;
+  env.send_beats(packet);
+  good_jobs(env, 2, tag);
+  env.finish();
+
+  expect_read(env, REG_STAT_JOBS_OK, ~0u, env.stat_jobs[JOB_OK], "STAT_JOBS_OK");
+  expect_read(env, REG_STAT_JOBS_REJECTED, ~0u, env.stat_jobs[JOB_REJECTED], "STAT_JOBS_REJECTED");
+  expect_read(env, REG_STAT_JOBS_ABORTED, ~0u, env.stat_jobs[JOB_ABORTED], "STAT_JOBS_ABORTED");
+  expect_read(env, REG_STAT_JOBS_INPUT_ERROR, ~0u, env.stat_jobs[JOB_INPUT_ERROR], "STAT_JOBS_INPUT_ERROR");
+  expect_read(env, REG_STAT_CRC_PASS, ~0u, env.stat_crc_pass, "STAT_CRC_PASS");
+  expect_read(env, REG_STAT_HALVES, ~0u, env.stat_halves, "STAT_HALVES");
+  const Env::ApbResult busy = env.apb_read(REG_STAT_SISO_BUSY);
+  const Env::ApbResult first = env.apb_read(REG_STAT_CYCLES);
+  env.run(100);
+  const Env::ApbResult second = env.apb_read(REG_STAT_CYCLES);
+  env.check(busy.data > 0 && busy.data < first.data, "STAT_SISO_BUSY " + std::to_string(busy.data) +
+                                                          " against STAT_CYCLES " + std::to_string(first.data));
+  env.check(second.data - first.data == second.cycle - first.cycle,
+            "STAT_CYCLES advanced " + std::to_string(second.data - first.data) + " in " +
+                std::to_string(second.cycle - first.cycle) + " cycles");
+  expect_read(env, REG_STAT_SISO_BUSY, ~0u, busy.data, "STAT_SISO_BUSY while idle");
+
+  env.apb_write_expect(REG_STAT_CLEAR, 1, false);
+  for (uint32_t address = REG_STAT_JOBS_OK; address <= REG_STAT_SISO_BUSY; address += 4) {
+    expect_read(env, address, ~0u, 0, ("statistics " + hex(address) + " after clear").c_str());
+  }
+  const Env::ApbResult cycles = env.apb_read(REG_STAT_CYCLES);
+  env.check(cycles.data > 0 && cycles.data < 40, "STAT_CYCLES " + std::to_string(cycles.data) + " after clear");
+  env.submit(awgn_job(env, make_desc(env, 40, 250), 1.0));
+  env.finish();
+  expect_read(env, REG_STAT_JOBS_OK, ~0u, 1, "STAT_JOBS_OK after clear and one job");
+}
+
+}  // namespace tb
