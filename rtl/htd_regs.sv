@@ -3,48 +3,658 @@
 module htd_regs
   import htd_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB4 SLAVE
-  input  logic                          apb_psel,
-  input  logic                          apb_penable,
-  input  logic                          apb_pwrite,
-  input  logic [APB_ADDR_WIDTH-1:0]     apb_paddr,
-  input  logic [APB_DATA_WIDTH-1:0]     apb_pwdata,
-  input  logic [APB_DATA_WIDTH/8-1:0]   apb_pstrb,
-  input  logic [2:0]                    apb_pprot,
-  output logic                          apb_pready,
-  output logic [APB_DATA_WIDTH-1:0]     apb_prdata,
-  output logic                          apb_pslverr,
-  output logic                          irq,
+    // APB4 SLAVE
+    input  logic                        apb_psel,
+    input  logic                        apb_penable,
+    input  logic                        apb_pwrite,
+    input  logic [  APB_ADDR_WIDTH-1:0] apb_paddr,
+    input  logic [  APB_DATA_WIDTH-1:0] apb_pwdata,
+    input  logic [APB_DATA_WIDTH/8-1:0] apb_pstrb,
+    input  logic [                 2:0] apb_pprot,
+    output logic                        apb_pready,
+    output logic [  APB_DATA_WIDTH-1:0] apb_prdata,
+    output logic                        apb_pslverr,
+    output logic                        irq,
 
-  // JOB RING
-  output desc_t [QUEUE_DEPTH-1:0]       regs_slot_desc,
-  output logic  [QUEUE_DEPTH-1:0]       regs_slot_done,
-  output logic  [QUEUE_DEPTH-1:0]       regs_slot_abort,
-  output qptr_t                         regs_q_head,
-  output qptr_t                         regs_q_tail,
+    // JOB RING
+    output desc_t [QUEUE_DEPTH-1:0] regs_slot_desc,
+    output logic  [QUEUE_DEPTH-1:0] regs_slot_done,
+    output logic  [QUEUE_DEPTH-1:0] regs_slot_abort,
+    output qptr_t                   regs_q_head,
+    output qptr_t                   regs_q_tail,
 
-  // FINISH EVENTS
-  input  logic                          loader_regs_finish_valid,
-  input  finish_t                       loader_regs_finish,
-  input  logic                          ctrl_regs_finish_valid,
-  input  finish_t                       ctrl_regs_finish,
-  input  logic                          output_regs_finish_valid,
-  input  finish_t                       output_regs_finish,
-  input  logic                          ctrl_regs_decide_valid,
-  input  slot_t                         ctrl_regs_decide_slot,
+    // FINISH EVENTS
+    input logic    loader_regs_finish_valid,
+    input finish_t loader_regs_finish,
+    input logic    ctrl_regs_finish_valid,
+    input finish_t ctrl_regs_finish,
+    input logic    output_regs_finish_valid,
+    input finish_t output_regs_finish,
+    input logic    ctrl_regs_decide_valid,
+    input slot_t   ctrl_regs_decide_slot,
 
-  // LOADER EVENTS
-  input  logic                          loader_regs_reserve_valid,
-  input  tag_t                          loader_regs_reserve_tag,
-  input  logic                          loader_regs_reserve_clear,
-  input  logic                          loader_regs_unknown_packet,
+    // LOADER EVENTS
+    input logic loader_regs_reserve_valid,
+    input tag_t loader_regs_reserve_tag,
+    input logic loader_regs_reserve_clear,
+    input logic loader_regs_unknown_packet,
+
+    // STATISTICS
+    input logic siso_regs_busy,
+    input logic ctrl_regs_half_done
+);
+
+  // REGISTER MAP
+  localparam int unsigned WORD_ADDR_WIDTH = APB_ADDR_WIDTH - 2;
+  localparam int unsigned STRB_WIDTH = APB_DATA_WIDTH / 8;
+  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4854_4443;
+  localparam int unsigned COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH;
+  localparam int unsigned NUM_STATS = 8;
+  localparam int unsigned STAT_WIDTH = 32;
+  localparam int unsigned NUM_STICKY = 4;
+
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_ID,
+    REG_CONFIG,
+    REG_STATUS,
+    REG_IRQ_ENABLE,
+    REG_DESC_K,
+    REG_DESC_F,
+    REG_DESC_CRC,
+    REG_DESC_PUSH,
+    REG_LEVEL,
+    REG_COMPLETION,
+    REG_ABORT,
+    REG_STAT,
+    REG_STAT_CLEAR
+  } reg_e;
+
+  // Sticky STATUS bits
+  typedef enum logic [1:0] {
+    STICKY_SLOT_FULL      = 2'd0,
+    STICKY_COMP_EMPTY     = 2'd1,
+    STICKY_UNKNOWN_PACKET = 2'd2,
+    STICKY_ABORT_NO_MATCH = 2'd3
+  } sticky_e;
+
+  // Statistics counters from 0x040
+  typedef enum logic [2:0] {
+    STAT_JOBS_OK          = 3'd0,
+    STAT_JOBS_REJECTED    = 3'd1,
+    STAT_JOBS_ABORTED     = 3'd2,
+    STAT_JOBS_INPUT_ERROR = 3'd3,
+    STAT_CRC_PASS         = 3'd4,
+    STAT_HALVES           = 3'd5,
+    STAT_SISO_BUSY        = 3'd6,
+    STAT_CYCLES           = 3'd7
+  } stat_e;
+
+  typedef struct packed {
+    job_status_e  status;
+    half_count_t  halves;
+    logic         crc_pass;
+    stop_reason_e stop;
+  } result_t;
+
+  localparam int unsigned COMPLETION_WIDTH = $bits(completion_t);
+
+  // Legal LTE block sizes
+  function automatic logic k_legal(blk_len_t k);
+    logic legal;
+    legal = 1'b0;
+    if ((k >= blk_len_t'(K_MIN)) && (k <= blk_len_t'(512)) && (k[2:0] == '0)) begin
+      legal = 1'b1;
+    end
+    if ((k >= blk_len_t'(528)) && (k <= blk_len_t'(1024)) && (k[3:0] == '0)) begin
+      legal = 1'b1;
+    end
+    if ((k >= blk_len_t'(1056)) && (k <= blk_len_t'(2048)) && (k[4:0] == '0)) begin
+      legal = 1'b1;
+    end
+    if ((k >= blk_len_t'(2112)) && (k <= blk_len_t'(K_MAX)) && (k[5:0] == '0)) begin
+      legal = 1'b1;
+    end
+    return legal;
+  endfunction
+
+  // Byte strobe merge
+  function automatic logic [APB_DATA_WIDTH-1:0] strobe_merge(logic [APB_DATA_WIDTH-1:0] current,
+                                                             logic [APB_DATA_WIDTH-1:0] wdata,
+                                                             logic [STRB_WIDTH-1:0] strb);
+    logic [APB_DATA_WIDTH-1:0] merged;
+    for (int unsigned b = 0; b < STRB_WIDTH; b++) begin
+      merged[8*b+:8] = strb[b] ? wdata[8*b+:8] : current[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  // STATE
+  qptr_t head_q;
+  qptr_t tail_q;
+  desc_t [QUEUE_DEPTH-1:0] slot_desc_q;
+  result_t [QUEUE_DEPTH-1:0] slot_result_q;
+  logic [QUEUE_DEPTH-1:0] slot_done_q;
+  logic [QUEUE_DEPTH-1:0] slot_abort_q;
+  logic [QUEUE_DEPTH-1:0] slot_decided_q;
+  logic [NUM_TAGS-1:0] reserved_q;
+  logic [NUM_STICKY-1:0] sticky_q;
+  logic [NUM_STICKY-1:0] irq_enable_sticky_q;
+  logic irq_enable_available_q;
+  logic irq_q;
+  blk_len_t desc_k_q;
+  blk_len_t desc_f1_q;
+  blk_len_t desc_f2_q;
+  crc_t desc_crc_q;
+  logic [NUM_STATS-1:0][STAT_WIDTH-1:0] stat_q;
+
+  // APB DECODE
+  logic apb_access;
+  logic apb_write;
+  logic apb_read;
+  logic apb_full_strobe;
+  logic apb_error;
+  reg_e apb_reg;
+  stat_e apb_stat;
+  logic [WORD_ADDR_WIDTH-1:0] apb_word;
+
+  assign apb_access = apb_psel && apb_penable;
+  assign apb_write = apb_access && apb_pwrite;
+  assign apb_read = apb_access && !apb_pwrite;
+  assign apb_full_strobe = &apb_pstrb;
+  assign apb_word = apb_paddr[APB_ADDR_WIDTH-1:2];
+  assign apb_stat = stat_e'(apb_word[2:0]);
+
+  always_comb begin
+    unique case (apb_word)
+      WORD_ADDR_WIDTH'(12'h000 >> 2): apb_reg = REG_ID;
+      WORD_ADDR_WIDTH'(12'h004 >> 2): apb_reg = REG_CONFIG;
+      WORD_ADDR_WIDTH'(12'h008 >> 2): apb_reg = REG_STATUS;
+      WORD_ADDR_WIDTH'(12'h00C >> 2): apb_reg = REG_IRQ_ENABLE;
+      WORD_ADDR_WIDTH'(12'h010 >> 2): apb_reg = REG_DESC_K;
+      WORD_ADDR_WIDTH'(12'h014 >> 2): apb_reg = REG_DESC_F;
+      WORD_ADDR_WIDTH'(12'h018 >> 2): apb_reg = REG_DESC_CRC;
+      WORD_ADDR_WIDTH'(12'h01C >> 2): apb_reg = REG_DESC_PUSH;
+      WORD_ADDR_WIDTH'(12'h020 >> 2): apb_reg = REG_LEVEL;
+      WORD_ADDR_WIDTH'(12'h024 >> 2): apb_reg = REG_COMPLETION;
+      WORD_ADDR_WIDTH'(12'h028 >> 2): apb_reg = REG_ABORT;
+      WORD_ADDR_WIDTH'(12'h040 >> 2): apb_reg = REG_STAT;
+      WORD_ADDR_WIDTH'(12'h044 >> 2): apb_reg = REG_STAT;
+      WORD_ADDR_WIDTH'(12'h048 >> 2): apb_reg = REG_STAT;
+      WORD_ADDR_WIDTH'(12'h04C >> 2): apb_reg = REG_STAT;
+      WORD_ADDR_WIDTH'(12'h050 >> 2): apb_reg = REG_STAT;
+      WORD_ADDR_WIDTH'(12'h054 >> 2): apb_reg = REG_STAT;
+      WORD_ADDR_WIDTH'(12'h058 >> 2): apb_reg = REG_STAT;
+      WORD_ADDR_WIDTH'(12'h05C >> 2): apb_reg = REG_STAT;
+      WORD_ADDR_WIDTH'(12'h060 >> 2): apb_reg = REG_STAT_CLEAR;
+      default: apb_reg = REG_NONE;
+    endcase
+  end
+
+  // RING LEVEL
+  qptr_t ring_used;
+  slot_t head_slot;
+  slot_t tail_slot;
+  logic ring_full;
+  logic ring_empty;
+  logic [QUEUE_DEPTH-1:0] slot_live;
+
+  assign ring_used  = tail_q - head_q;
+  assign head_slot  = head_q[SLOT_WIDTH-1:0];
+  assign tail_slot  = tail_q[SLOT_WIDTH-1:0];
+  assign ring_full  = (ring_used == qptr_t'(QUEUE_DEPTH));
+  assign ring_empty = (ring_used == '0);
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      slot_live[i] = ({1'b0, slot_t'(slot_t'(i) - head_slot)} < ring_used);
+    end
+  end
+
+  // COMPLETION FIFO
+  logic comp_push_valid;
+  logic comp_push_ready;
+  completion_t comp_push_data;
+  logic comp_pop_valid;
+  logic comp_pop_ready;
+  completion_t comp_pop_data;
+  logic [COUNT_WIDTH-1:0] comp_count;
+
+  htd_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(COMPLETION_WIDTH)
+  ) u_comp_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(comp_push_valid),
+      .push_ready(comp_push_ready),
+      .push_data (comp_push_data),
+      .pop_valid (comp_pop_valid),
+      .pop_ready (comp_pop_ready),
+      .pop_data  (comp_pop_data),
+      .count     (comp_count)
+  );
+
+  // COMMANDS
+  logic push_request;
+  logic push_fire;
+  logic abort_fire;
+  logic completion_read;
+  logic stat_clear;
+
+  assign push_request = apb_write && (apb_reg == REG_DESC_PUSH) && apb_full_strobe;
+  assign push_fire = push_request && !ring_full;
+  assign abort_fire = apb_write && (apb_reg == REG_ABORT) && apb_full_strobe;
+  assign completion_read = apb_read && (apb_reg == REG_COMPLETION);
+  assign comp_pop_ready = completion_read;
+  assign stat_clear = apb_write && (apb_reg == REG_STAT_CLEAR) && apb_full_strobe && apb_pwdata[0];
+
+  // ERROR RESPONSE
+  always_comb begin
+    apb_error = 1'b0;
+    unique case (apb_reg)
+      REG_NONE: apb_error = 1'b1;
+      REG_ID, REG_CONFIG, REG_LEVEL, REG_STAT: apb_error = apb_pwrite;
+      REG_COMPLETION: apb_error = apb_pwrite || !comp_pop_valid;
+      REG_DESC_PUSH: apb_error = apb_pwrite && (!apb_full_strobe || ring_full);
+      REG_ABORT, REG_STAT_CLEAR: apb_error = apb_pwrite && !apb_full_strobe;
+      default: apb_error = 1'b0;
+    endcase
+  end
+
+  // DESCRIPTOR BUILD AND VALIDATION
+  desc_t push_desc;
+  logic push_reject;
+  result_t push_result;
+
+  always_comb begin
+    push_desc = '0;
+    push_desc.tag = apb_pwdata[7:0];
+    push_desc.k = desc_k_q;
+    push_desc.f1 = desc_f1_q;
+    push_desc.f2 = desc_f2_q;
+    push_desc.crc_poly = desc_crc_q;
+    push_desc.iter_m1 = apb_pwdata[10:8];
+    push_desc.stop_crc_en = apb_pwdata[12];
+    push_desc.stop_agree_en = apb_pwdata[13];
+    push_desc.scale_off = apb_pwdata[14];
+  end
+
+  logic push_k_legal;
+  logic push_f_legal;
+  logic push_tag_reserved;
+
+  assign push_k_legal = k_legal(desc_k_q);
+  assign push_f_legal = desc_f1_q[0] && !desc_f2_q[0]
+      && (desc_f1_q < desc_k_q) && (desc_f2_q < desc_k_q);
+  assign push_tag_reserved = reserved_q[push_desc.tag];
+  assign push_reject = !push_k_legal || !push_f_legal || push_tag_reserved;
+
+  always_comb begin
+    push_result = '0;
+    push_result.status = STATUS_REJECTED;
+    push_result.stop = STOP_NONE;
+  end
+
+  // ABORT RESOLUTION
+  tag_t abort_tag;
+  logic [QUEUE_DEPTH-1:0] abort_candidate;
+  logic [QUEUE_DEPTH-1:0] abort_candidate_upper;
+  logic [QUEUE_DEPTH-1:0] abort_pick_from;
+  logic [QUEUE_DEPTH-1:0] abort_onehot;
+  logic abort_match;
+  logic [QUEUE_DEPTH-1:0] decide_onehot;
+
+  assign abort_tag = apb_pwdata[TAG_WIDTH-1:0];
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      decide_onehot[i] = ctrl_regs_decide_valid && (ctrl_regs_decide_slot == slot_t'(i));
+      abort_candidate[i] = slot_live[i]
+          && !slot_done_q[i]
+          && !slot_abort_q[i]
+          && !slot_decided_q[i]
+          && !decide_onehot[i]
+          && (slot_desc_q[i].tag == abort_tag);
+      abort_candidate_upper[i] = abort_candidate[i] && (slot_t'(i) >= head_slot);
+    end
+  end
+
+  // Slots at or above the head are older than slots below it.
+  assign abort_pick_from = (|abort_candidate_upper) ? abort_candidate_upper : abort_candidate;
+  assign abort_onehot = abort_pick_from & (~abort_pick_from + 1'b1);
+  assign abort_match = |abort_candidate;
+
+  // RETIRE
+  logic retire_valid;
+  logic retire_fire;
+  logic [QUEUE_DEPTH-1:0] retire_onehot;
+
+  assign retire_valid = !ring_empty && slot_done_q[head_slot];
+  assign retire_fire = retire_valid && comp_push_ready;
+  assign comp_push_valid = retire_valid;
+
+  always_comb begin
+    comp_push_data.tag = slot_desc_q[head_slot].tag;
+    comp_push_data.status = slot_result_q[head_slot].status;
+    comp_push_data.halves = slot_result_q[head_slot].halves;
+    comp_push_data.crc_pass = slot_result_q[head_slot].crc_pass;
+    comp_push_data.stop = slot_result_q[head_slot].stop;
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      retire_onehot[i] = retire_fire && (head_slot == slot_t'(i));
+    end
+  end
+
+  // POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (retire_fire) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (push_fire) begin
+        tail_q <= tail_q + 1'b1;
+      end
+    end
+  end
+
+  // SLOT RESULTS
+  logic [QUEUE_DEPTH-1:0] slot_push;
+  logic [QUEUE_DEPTH-1:0] slot_result_write;
+  result_t [QUEUE_DEPTH-1:0] slot_result_d;
+  logic [QUEUE_DEPTH-1:0] slot_done_d;
+  logic [QUEUE_DEPTH-1:0] slot_abort_d;
+  logic [QUEUE_DEPTH-1:0] slot_decided_d;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The slot number only steers the write.
+  function automatic result_t finish_result(finish_t finish);
+    result_t result;
+    result.status = finish.status;
+    result.halves = finish.halves;
+    result.crc_pass = finish.crc_pass;
+    result.stop = finish.stop;
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      slot_push[i] = push_fire && (tail_slot == slot_t'(i));
+      slot_result_write[i] = 1'b1;
+      if (slot_push[i]) begin
+        slot_result_d[i] = push_result;
+        slot_result_write[i] = push_reject;
+      end else if (loader_regs_finish_valid && (loader_regs_finish.slot == slot_t'(i))) begin
+        slot_result_d[i] = finish_result(loader_regs_finish);
+      end else if (ctrl_regs_finish_valid && (ctrl_regs_finish.slot == slot_t'(i))) begin
+        slot_result_d[i] = finish_result(ctrl_regs_finish);
+      end else if (output_regs_finish_valid && (output_regs_finish.slot == slot_t'(i))) begin
+        slot_result_d[i] = finish_result(output_regs_finish);
+      end else begin
+        slot_result_d[i] = slot_result_q[i];
+        slot_result_write[i] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      if (slot_push[i]) begin
+        slot_desc_q[i] <= push_desc;
+      end
+      if (slot_result_write[i]) begin
+        slot_result_q[i] <= slot_result_d[i];
+      end
+    end
+  end
+
+  // SLOT FLAGS
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      if (retire_onehot[i]) begin
+        slot_done_d[i] = 1'b0;
+      end else if (slot_push[i]) begin
+        slot_done_d[i] = push_reject;
+      end else begin
+        slot_done_d[i] = slot_done_q[i] || slot_result_write[i];
+      end
+    end
+    slot_abort_d   = (slot_abort_q | (abort_fire ? abort_onehot : '0)) & ~retire_onehot;
+    slot_decided_d = (slot_decided_q | decide_onehot) & ~retire_onehot;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_done_q <= '0;
+      slot_abort_q <= '0;
+      slot_decided_q <= '0;
+    end else begin
+      slot_done_q <= slot_done_d;
+      slot_abort_q <= slot_abort_d;
+      slot_decided_q <= slot_decided_d;
+    end
+  end
+
+  // RESERVED TAGS
+  // A reservation wins over a clear in the same cycle because it is the newer event.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        if (loader_regs_reserve_valid && (loader_regs_reserve_tag == tag_t'(t))) begin
+          reserved_q[t] <= 1'b1;
+        end else if (loader_regs_reserve_clear) begin
+          reserved_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // STAGING AND ENABLE REGISTERS
+  logic [APB_DATA_WIDTH-1:0] desc_k_word;
+  logic [APB_DATA_WIDTH-1:0] desc_f_word;
+  logic [APB_DATA_WIDTH-1:0] desc_crc_word;
+  logic [APB_DATA_WIDTH-1:0] irq_enable_word;
+  logic [APB_DATA_WIDTH-1:0] status_word;
+  logic comp_available;
+
+  assign comp_available = comp_pop_valid;
+  assign desc_k_word = APB_DATA_WIDTH'(desc_k_q);
+  assign desc_f_word = {3'b000, desc_f2_q, 3'b000, desc_f1_q};
+  assign desc_crc_word = APB_DATA_WIDTH'(desc_crc_q);
+  assign irq_enable_word = {23'd0, irq_enable_available_q, 4'd0, irq_enable_sticky_q};
+  assign status_word = {23'd0, comp_available, 4'd0, sticky_q};
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the implemented fields of a merged word are stored.
+  logic [APB_DATA_WIDTH-1:0] desc_k_merged;
+  logic [APB_DATA_WIDTH-1:0] desc_f_merged;
+  logic [APB_DATA_WIDTH-1:0] desc_crc_merged;
+  logic [APB_DATA_WIDTH-1:0] irq_enable_merged;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign desc_k_merged = strobe_merge(desc_k_word, apb_pwdata, apb_pstrb);
+  assign desc_f_merged = strobe_merge(desc_f_word, apb_pwdata, apb_pstrb);
+  assign desc_crc_merged = strobe_merge(desc_crc_word, apb_pwdata, apb_pstrb);
+  assign irq_enable_merged = strobe_merge(irq_enable_word, apb_pwdata, apb_pstrb);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_k_q <= '0;
+      desc_f1_q <= '0;
+      desc_f2_q <= '0;
+      desc_crc_q <= '0;
+      irq_enable_sticky_q <= '0;
+      irq_enable_available_q <= 1'b0;
+    end else begin
+      if (apb_write && (apb_reg == REG_DESC_K)) begin
+        desc_k_q <= desc_k_merged[K_WIDTH-1:0];
+      end
+      if (apb_write && (apb_reg == REG_DESC_F)) begin
+        desc_f1_q <= desc_f_merged[K_WIDTH-1:0];
+        desc_f2_q <= desc_f_merged[16+:K_WIDTH];
+      end
+      if (apb_write && (apb_reg == REG_DESC_CRC)) begin
+        desc_crc_q <= desc_crc_merged[CRC_WIDTH-1:0];
+      end
+      if (apb_write && (apb_reg == REG_IRQ_ENABLE)) begin
+        irq_enable_sticky_q <= irq_enable_merged[NUM_STICKY-1:0];
+        irq_enable_available_q <= irq_enable_merged[8];
+      end
+    end
+  end
+
+  // STICKY STATUS
+  // An event in the cycle of a W1C write sets its bit, so that it is never lost.
+  logic [NUM_STICKY-1:0] sticky_set;
+  logic [NUM_STICKY-1:0] sticky_clear;
+  logic [NUM_STICKY-1:0] sticky_d;
+
+  always_comb begin
+    sticky_set = '0;
+    sticky_set[STICKY_SLOT_FULL] = push_request && ring_full;
+    sticky_set[STICKY_COMP_EMPTY] = completion_read && !comp_pop_valid;
+    sticky_set[STICKY_UNKNOWN_PACKET] = loader_regs_unknown_packet;
+    sticky_set[STICKY_ABORT_NO_MATCH] = abort_fire && !abort_match;
+    sticky_clear = '0;
+    if (apb_write && (apb_reg == REG_STATUS) && apb_pstrb[0]) begin
+      sticky_clear = apb_pwdata[NUM_STICKY-1:0];
+    end
+    sticky_d = (sticky_q & ~sticky_clear) | sticky_set;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sticky_q <= '0;
+    end else begin
+      sticky_q <= sticky_d;
+    end
+  end
+
+  // INTERRUPT
+  logic [COUNT_WIDTH-1:0] comp_count_d;
+  logic irq_enable_available_d;
+  logic [NUM_STICKY-1:0] irq_enable_sticky_d;
+  logic irq_d;
+
+  always_comb begin
+    comp_count_d = comp_count;
+    if (retire_fire && !(completion_read && comp_pop_valid)) begin
+      comp_count_d = comp_count + 1'b1;
+    end else if (!retire_fire && completion_read && comp_pop_valid) begin
+      comp_count_d = comp_count - 1'b1;
+    end
+    irq_enable_sticky_d = irq_enable_sticky_q;
+    irq_enable_available_d = irq_enable_available_q;
+    if (apb_write && (apb_reg == REG_IRQ_ENABLE)) begin
+      irq_enable_sticky_d = irq_enable_merged[NUM_STICKY-1:0];
+      irq_enable_available_d = irq_enable_merged[8];
+    end
+    irq_d = (|(sticky_d & irq_enable_sticky_d)) || ((comp_count_d != '0) && irq_enable_available_d);
+  end
+
+  // The flop takes the next-state value, so irq follows STATUS and IRQ_ENABLE without delay.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= irq_d;
+    end
+  end
 
   // STATISTICS
-  input  logic                          siso_regs_busy,
-  input  logic                          ctrl_regs_half_done
-);
+  logic [NUM_STATS-1:0] stat_increment;
+  job_status_e retire_status;
+
+  assign retire_status = comp_push_data.status;
+
+  always_comb begin
+    stat_increment = '0;
+    stat_increment[STAT_JOBS_OK] = retire_fire && (retire_status == STATUS_OK);
+    stat_increment[STAT_JOBS_REJECTED] = retire_fire && (retire_status == STATUS_REJECTED);
+    stat_increment[STAT_JOBS_ABORTED] = retire_fire && (retire_status == STATUS_ABORTED);
+    stat_increment[STAT_JOBS_INPUT_ERROR] = retire_fire && (retire_status == STATUS_INPUT_ERROR);
+    stat_increment[STAT_CRC_PASS] = retire_fire && (retire_status == STATUS_OK)
+        && comp_push_data.crc_pass;
+    stat_increment[STAT_HALVES] = ctrl_regs_half_done;
+    stat_increment[STAT_SISO_BUSY] = siso_regs_busy;
+    stat_increment[STAT_CYCLES] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_STATS; s++) begin
+        if (stat_clear) begin
+          stat_q[s] <= '0;
+        end else if (stat_increment[s]) begin
+          stat_q[s] <= stat_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // READ DATA
+  logic [APB_DATA_WIDTH-1:0] read_word;
+
+  always_comb begin
+    read_word = '0;
+    unique case (apb_reg)
+      REG_ID: read_word = ID_VALUE;
+      REG_CONFIG: begin
+        read_word[4:0]   = 5'(NUM_SISO);
+        read_word[15:8]  = 8'(WINDOW_LEN);
+        read_word[19:16] = 4'(LLR_WIDTH);
+        read_word[28:24] = 5'(QUEUE_DEPTH);
+      end
+      REG_STATUS: read_word = status_word;
+      REG_IRQ_ENABLE: read_word = irq_enable_word;
+      REG_DESC_K: read_word = desc_k_word;
+      REG_DESC_F: read_word = desc_f_word;
+      REG_DESC_CRC: read_word = desc_crc_word;
+      REG_LEVEL: begin
+        read_word[4:0]  = ring_used;
+        read_word[12:8] = comp_count;
+      end
+      REG_COMPLETION: begin
+        read_word[7:0] = comp_pop_data.tag;
+        read_word[9:8] = comp_pop_data.status;
+        read_word[14:10] = comp_pop_data.halves;
+        read_word[15] = comp_pop_data.crc_pass;
+        read_word[17:16] = comp_pop_data.stop;
+      end
+      REG_STAT: read_word = stat_q[apb_stat];
+      default: read_word = '0;
+    endcase
+  end
+
+  // APB RESPONSE
+  // Ready follows the synchronized reset, so the first cycle after its release serves an access.
+  assign apb_pready = rst_n;
+  assign apb_pslverr = apb_access && apb_error;
+  assign apb_prdata = (apb_read && !apb_error) ? read_word : '0;
+  assign irq = irq_q;
+
+  // RING OUTPUTS
+  assign regs_slot_desc = slot_desc_q;
+  assign regs_slot_done = slot_done_q;
+  assign regs_slot_abort = slot_abort_q;
+  assign regs_q_head = head_q;
+  assign regs_q_tail = tail_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Protection attributes and the byte offset carry no meaning for this slave.
+  logic unused_inputs;
+  assign unused_inputs = ^{apb_pprot, apb_paddr[1:0]};
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule
