@@ -335,8 +335,14 @@ Loader to controller
 Job and half configuration
    ``ctrl_job_cfg`` (``job_cfg_t``) holds the decoding job and changes only with
    the one-cycle ``ctrl_job_start``. ``ctrl_half_cfg`` (``half_cfg_t``) changes
-   only with ``ctrl_half_start``. ``agu_ctrl_ready`` and ``crc_ctrl_ready`` show
-   that their units have finished the setup started by ``ctrl_job_start``.
+   only with ``ctrl_half_start``. The controller takes the next loaded job while
+   the current one decodes and presents it on ``ctrl_next_cfg`` with a
+   ``ctrl_next_setup`` pulse. The CRC unit prepares that job's constants in the
+   background and shows ``crc_ctrl_ready`` when they are done, and the next job
+   starts only then. The AGU computes its QPP constants after
+   ``ctrl_job_start`` and shows ``agu_ctrl_ready``, which only the first
+   interleaved half waits for, so a job switch costs no more than a half
+   switch.
    ``ctrl_dp_flush`` clears every valid bit and window state in the AGU,
    network, SISOs, extrinsic write path and live CRC.
 

@@ -14,3 +14,5 @@ rtl/checkers/htd_perm_net_checker.sv
 rtl/checkers/htd_perm_net_bind.sv
 rtl/checkers/htd_siso_array_checker.sv
 rtl/checkers/htd_siso_array_bind.sv
+rtl/checkers/htd_regs_checker.sv
+rtl/checkers/htd_regs_bind.sv

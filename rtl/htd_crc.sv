@@ -9,6 +9,8 @@ module htd_crc
     // verilator lint_off UNUSEDSIGNAL
     input  job_cfg_t  ctrl_job_cfg,
     input  logic      ctrl_job_start,
+    input  job_cfg_t  ctrl_next_cfg,
+    input  logic      ctrl_next_setup,
     input  half_cfg_t ctrl_half_cfg,
     input  logic      ctrl_half_start,
     input  logic      ctrl_dp_flush,
@@ -37,6 +39,8 @@ module htd_crc
 );
 
   logic setup_busy;
+  crc_t next_poly;
+  crc_t [NUM_SISO-1:0] next_weight;
   crc_t live_poly;
   crc_t [NUM_SISO-1:0] live_weight;
 
@@ -64,20 +68,30 @@ module htd_crc
   logic [NUM_HD_BUFS-1:0] release_clear;
   logic [NUM_HD_BUFS-1:0] out_set;
 
-  // LIVE JOB CONSTANTS
+  // NEXT JOB CONSTANTS
+  // The next job's constants are prepared while the current job decodes and
+  // taken over at its start, so the job switch does not wait for the setup.
   htd_crc_setup u_setup (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (ctrl_job_start),
-      .start_poly   (ctrl_job_cfg.desc.crc_poly),
-      .start_seg_len(ctrl_job_cfg.seg_len),
-      .start_log2p  (ctrl_job_cfg.log2p),
+      .start        (ctrl_next_setup),
+      .start_poly   (ctrl_next_cfg.desc.crc_poly),
+      .start_seg_len(ctrl_next_cfg.seg_len),
+      .start_log2p  (ctrl_next_cfg.log2p),
       .busy         (setup_busy),
-      .crc_poly     (live_poly),
-      .lane_weight  (live_weight)
+      .crc_poly     (next_poly),
+      .lane_weight  (next_weight)
   );
 
-  assign crc_ctrl_ready  = !setup_busy;
+  assign crc_ctrl_ready = !setup_busy;
+
+  // LIVE JOB CONSTANTS
+  always_ff @(posedge clk) begin
+    if (ctrl_job_start) begin
+      live_poly   <= next_poly;
+      live_weight <= next_weight;
+    end
+  end
 
   // WINDOW AND HALF TRACKING
   assign live_step_valid = siso_out.valid && !ctrl_half_cfg.interleaved;

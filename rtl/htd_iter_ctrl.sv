@@ -26,6 +26,8 @@ module htd_iter_ctrl
     // BROADCAST
     output job_cfg_t  ctrl_job_cfg,
     output logic      ctrl_job_start,
+    output job_cfg_t  ctrl_next_cfg,
+    output logic      ctrl_next_setup,
     output half_cfg_t ctrl_half_cfg,
     output logic      ctrl_half_start,
     output logic      ctrl_dp_flush,
@@ -55,7 +57,6 @@ module htd_iter_ctrl
 
   typedef enum logic [2:0] {
     STATE_IDLE,
-    STATE_SETUP,
     STATE_HALF_START,
     STATE_HALF_RUN,
     STATE_DECIDE
@@ -74,6 +75,7 @@ module htd_iter_ctrl
   blk_len_t next_seg_rem;
   logic next_take;
   logic next_aborted;
+  logic next_drop;
 
   // CURRENT JOB
   job_cfg_t job_cfg_q;
@@ -132,22 +134,27 @@ module htd_iter_ctrl
         next_valid_q <= 1'b1;
         next_slot_q  <= loader_ctrl_job_slot;
         next_side_q  <= loader_ctrl_job_side;
-      end else if ((state_q == STATE_IDLE) && next_valid_q
-                   && (next_aborted || (ext_buf_state[alloc_buf_q] == HD_FREE))) begin
+      end else if (job_start_fire || next_drop) begin
         next_valid_q <= 1'b0;
       end
     end
   end
 
+  // An aborted next job is finished here and never started.
+  assign next_drop = (state_q == STATE_IDLE) && next_valid_q && next_aborted;
+
   // JOB START
+  // The CRC constants of the next job are prepared while the current job runs,
+  // so the start waits only when the next job arrived late.
   assign job_start_fire = (state_q == STATE_IDLE) && next_valid_q && !next_aborted
-                          && (ext_buf_state[alloc_buf_q] == HD_FREE);
+                          && (ext_buf_state[alloc_buf_q] == HD_FREE) && crc_ctrl_ready
+                          && !ctrl_next_setup;
 
   // HALF SEQUENCING
   assign half_interleaved = half_q[0];
   assign half_last = half_count_t'({job_cfg_q.desc.iter_m1, 1'b1});
   assign job_aborted = regs_slot_abort[job_cfg_q.slot];
-  assign half_start_fire = (state_q == STATE_HALF_START) && !job_aborted
+  assign half_start_fire = (state_q == STATE_HALF_START) && !job_aborted && !ctrl_job_start
                            && (agu_ctrl_ready || !half_interleaved);
   assign result_ready = done_seen_q && (crc_seen_q || half_interleaved);
 
@@ -168,9 +175,7 @@ module htd_iter_ctrl
 
   // The abort flag is sampled before the decision, so an abort that is
   // already visible wins and a later one is excluded by the ring.
-  assign abort_fire = job_aborted && ((state_q == STATE_SETUP) || (state_q == STATE_HALF_START)
-                                      || (state_q == STATE_HALF_RUN)
-                                      || (state_q == STATE_DECIDE));
+  assign abort_fire = job_aborted && (state_q != STATE_IDLE);
   assign decide_fire = (state_q == STATE_DECIDE) && !job_aborted
                        && (stop_crc || stop_agree || stop_limit);
 
@@ -187,18 +192,9 @@ module htd_iter_ctrl
       unique case (state_q)
         STATE_IDLE: begin
           if (job_start_fire) begin
-            state_q <= STATE_SETUP;
+            state_q <= STATE_HALF_START;
             alloc_buf_q <= !alloc_buf_q;
             half_q <= '0;
-          end
-        end
-
-        STATE_SETUP: begin
-          if (abort_fire) begin
-            state_q <= STATE_IDLE;
-          end else if (!ctrl_job_start && agu_ctrl_ready && crc_ctrl_ready) begin
-            // The units lower their ready flags one cycle after the job start.
-            state_q <= STATE_HALF_START;
           end
         end
 
@@ -272,12 +268,14 @@ module htd_iter_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_job_start <= 1'b0;
+      ctrl_next_setup <= 1'b0;
       ctrl_half_start <= 1'b0;
       ctrl_dp_flush <= 1'b0;
       ctrl_regs_decide_valid <= 1'b0;
       ctrl_regs_half_done <= 1'b0;
     end else begin
       ctrl_job_start <= job_start_fire;
+      ctrl_next_setup <= next_take;
       ctrl_half_start <= half_start_fire;
       ctrl_dp_flush <= abort_fire;
       ctrl_regs_decide_valid <= decide_fire;
@@ -286,6 +284,7 @@ module htd_iter_ctrl
   end
 
   assign ctrl_job_cfg = job_cfg_q;
+  assign ctrl_next_cfg = next_cfg;
   assign ctrl_regs_decide_slot = job_cfg_q.slot;
 
   // BUFFER RECORD
@@ -349,14 +348,13 @@ module htd_iter_ctrl
       ctrl_regs_finish_valid <= 1'b0;
       ctrl_regs_finish <= '0;
     end else begin
-      ctrl_loader_release_valid <= decide_fire || abort_fire
-                                   || ((state_q == STATE_IDLE) && next_valid_q && next_aborted);
+      ctrl_loader_release_valid <= decide_fire || abort_fire || next_drop;
       if (decide_fire || abort_fire) begin
         ctrl_loader_release_side <= job_cfg_q.side;
       end else begin
         ctrl_loader_release_side <= next_side_q;
       end
-      ctrl_regs_finish_valid <= (state_q == STATE_IDLE) && next_valid_q && next_aborted;
+      ctrl_regs_finish_valid <= next_drop;
       ctrl_regs_finish.slot <= next_slot_q;
       ctrl_regs_finish.status <= STATUS_ABORTED;
       ctrl_regs_finish.halves <= '0;

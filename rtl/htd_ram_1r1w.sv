@@ -15,19 +15,44 @@ module htd_ram_1r1w #(
     output logic [     WIDTH-1:0] read_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Arrays above the flow's flop limit go to ASAP7 macros in the macro build.
+`ifdef HTD_ASAP7_MACROS
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  // Contents are not reset; every location is written in a job before it is read.
-  always_ff @(posedge clk) begin
-    if (write_en) begin
-      mem[write_addr] <= (mem[write_addr] & ~write_mask) | (write_data & write_mask);
+  if (USE_MACRO) begin : g_macro
+`ifdef HTD_ASAP7_MACROS
+    htd_ram_macro_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macro (
+        .clk       (clk),
+        .write_en  (write_en),
+        .write_addr(write_addr),
+        .write_data(write_data),
+        .write_mask(write_mask),
+        .read_en   (read_en),
+        .read_addr (read_addr),
+        .read_data (read_data)
+    );
+`endif
+  end else begin : g_flop
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Contents are not reset; every location is written in a job before it is read.
+    always_ff @(posedge clk) begin
+      if (write_en) begin
+        mem[write_addr] <= (mem[write_addr] & ~write_mask) | (write_data & write_mask);
+      end
     end
-  end
 
-  // A read of the address written in the same cycle returns the old contents.
-  always_ff @(posedge clk) begin
-    if (read_en) begin
-      read_data <= mem[read_addr];
+    // A read of the address written in the same cycle returns the old contents.
+    always_ff @(posedge clk) begin
+      if (read_en) begin
+        read_data <= mem[read_addr];
+      end
     end
   end
 

@@ -13,18 +13,41 @@ module htd_ram_1rw #(
     output logic [     WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Arrays above the flow's flop limit go to ASAP7 macros in the macro build.
+`ifdef HTD_ASAP7_MACROS
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  // Contents are not reset; every location is written in a job before it is read.
-  always_ff @(posedge clk) begin
-    if (req && write) begin
-      mem[addr] <= wdata;
+  if (USE_MACRO) begin : g_macro
+`ifdef HTD_ASAP7_MACROS
+    htd_ram_macro_1rw #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macro (
+        .clk  (clk),
+        .req  (req),
+        .write(write),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+`endif
+  end else begin : g_flop
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Contents are not reset; every location is written in a job before it is read.
+    always_ff @(posedge clk) begin
+      if (req && write) begin
+        mem[addr] <= wdata;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (req && !write) begin
-      rdata <= mem[addr];
+    always_ff @(posedge clk) begin
+      if (req && !write) begin
+        rdata <= mem[addr];
+      end
     end
   end
 

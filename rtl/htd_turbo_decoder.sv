@@ -41,7 +41,10 @@ module htd_turbo_decoder
   desc_t [QUEUE_DEPTH-1:0] regs_slot_desc;
   logic [QUEUE_DEPTH-1:0] regs_slot_done;
   logic [QUEUE_DEPTH-1:0] regs_slot_abort;
+  // verilator lint_off UNUSEDSIGNAL
+  // The loader walks the ring from its own pointer, so no unit reads the head.
   qptr_t regs_q_head;
+  // verilator lint_on UNUSEDSIGNAL
   qptr_t regs_q_tail;
   logic loader_regs_finish_valid;
   finish_t loader_regs_finish;
@@ -68,6 +71,8 @@ module htd_turbo_decoder
   // BROADCAST
   job_cfg_t ctrl_job_cfg;
   logic ctrl_job_start;
+  job_cfg_t ctrl_next_cfg;
+  logic ctrl_next_setup;
   half_cfg_t ctrl_half_cfg;
   logic ctrl_half_start;
   logic ctrl_dp_flush;
@@ -210,6 +215,8 @@ module htd_turbo_decoder
       .ctrl_loader_release_side  (ctrl_loader_release_side),
       .ctrl_job_cfg              (ctrl_job_cfg),
       .ctrl_job_start            (ctrl_job_start),
+      .ctrl_next_cfg             (ctrl_next_cfg),
+      .ctrl_next_setup           (ctrl_next_setup),
       .ctrl_half_cfg             (ctrl_half_cfg),
       .ctrl_half_start           (ctrl_half_start),
       .ctrl_dp_flush             (ctrl_dp_flush),
@@ -315,6 +322,8 @@ module htd_turbo_decoder
       .rst_n                     (rst_n_sync),
       .ctrl_job_cfg              (ctrl_job_cfg),
       .ctrl_job_start            (ctrl_job_start),
+      .ctrl_next_cfg             (ctrl_next_cfg),
+      .ctrl_next_setup           (ctrl_next_setup),
       .ctrl_half_cfg             (ctrl_half_cfg),
       .ctrl_half_start           (ctrl_half_start),
       .ctrl_dp_flush             (ctrl_dp_flush),

@@ -78,8 +78,8 @@ module htd_crc_checker
   // verilator lint_off SYNCASYNCNET
 
   // SETUP
-  a_live_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) live_step |-> crc_ctrl_ready);
+  a_start_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_job_start |-> crc_ctrl_ready);
 
   // LIVE INPUT ORDER
   a_live_window_top :

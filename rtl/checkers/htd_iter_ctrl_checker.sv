@@ -21,8 +21,7 @@ module htd_iter_ctrl_checker
     input hd_buf_t                     ctrl_ext_alloc_buf,
     input logic                        ctrl_ext_close_valid,
     input hd_buf_t                     ctrl_ext_close_buf,
-    input logic                        ctrl_crc_final_valid,
-    input logic                        ctrl_loader_release_valid
+    input logic                        ctrl_crc_final_valid
 );
 
   logic half_running_q;

@@ -293,6 +293,7 @@ class Bench {
   // CLOCK
   void clear_pulses() {
     top_->job_start = 0;
+    top_->next_setup = 0;
     top_->half_start = 0;
     top_->dp_flush = 0;
     top_->final_valid = 0;
@@ -508,7 +509,7 @@ class Bench {
     top_->job_last_step = g.rows - 1;
     top_->job_num_win = g.num_win;
     top_->job_last_win_steps = g.last_win_steps;
-    top_->job_start = 1;
+    top_->next_setup = 1;
     cycle();
     int setup_cycles = 0;
     while (!top_->ready && setup_cycles <= kSetupLimit + 8) {
@@ -516,7 +517,10 @@ class Bench {
       ++setup_cycles;
     }
     check(setup_cycles >= 1 && setup_cycles <= kSetupLimit,
-          "crc_ctrl_ready low for 1 to 48 cycles after job start (" + std::to_string(setup_cycles) + ")");
+          "crc_ctrl_ready low for 1 to 48 cycles after the setup request (" +
+              std::to_string(setup_cycles) + ")");
+    top_->job_start = 1;
+    cycle();
 
     // Halves
     Bits bits;

@@ -8,6 +8,7 @@ module htd_crc_tb
 
     // JOB AND HALF
     input  logic                    job_start,
+    input  logic                    next_setup,
     input  logic [     K_WIDTH-1:0] job_k,
     input  logic [     K_WIDTH-1:0] job_seg_len,
     input  logic [ LOG2P_WIDTH-1:0] job_log2p,
@@ -102,6 +103,8 @@ module htd_crc_tb
       .rst_n                     (rst_n),
       .ctrl_job_cfg              (job_cfg),
       .ctrl_job_start            (job_start),
+      .ctrl_next_cfg             (job_cfg),
+      .ctrl_next_setup           (next_setup),
       .ctrl_half_cfg             (half_cfg),
       .ctrl_half_start           (half_start),
       .ctrl_dp_flush             (dp_flush),
