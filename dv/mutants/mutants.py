@@ -126,10 +126,20 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+# One configuration of each unit testbench is enough to judge a mutant.
+UNIT_ARGS = {
+    "siso": ["CONFIGS=16_32_6"],
+    "crc": ["CONFIGS=s16_w32"],
+    "agu_perm": ["LANE_COUNTS=16"],
+    "ext_output": ["SISO_COUNTS=16"],
+}
+
+
 def test_command(test, root, build):
     kind, name = test.split(":")
     if kind == "unit":
-        return ["make", "-C", os.path.join(root, "dv", "units", name), "test", f"BUILD={build}"]
+        return ["make", "-C", os.path.join(root, "dv", "units", name), "test", f"BUILD={build}"] + \
+            UNIT_ARGS.get(name, [])
     return ["make", "-C", os.path.join(root, "dv", "tb"), "run", f"TEST={name}",
             f"BUILD_DIR={build}"]
 
