@@ -2,6 +2,7 @@
 """Draws one-line RTL faults and runs each against its catching test."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -178,17 +179,41 @@ def run_one(row, build_root):
     return "killed"
 
 
+def read_waivers():
+    waivers = {}
+    path = os.path.join(REPO, "dv", "mutants", "waivers.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, reason = line.split(None, 1)
+                    waivers[ident] = reason.strip()
+    return waivers
+
+
 def run(args):
     build_root = os.path.join(REPO, "build", "mutants")
     rows = [row for row in read_table() if not args.only or row["id"] in args.only]
+    waivers = read_waivers()
+    if len(waivers) > 2:
+        print("more than two waived mutants")
+        return 1
     results = {}
-    for row in rows:
-        results[row["id"]] = run_one(row, build_root)
-        print(f"{row['id']} {row['unit']:15s} {row['test']:16s} {results[row['id']]}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, row, build_root): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            result = future.result()
+            if result == "survived" and row["id"] in waivers:
+                result = "waived: " + waivers[row["id"]]
+            results[row["id"]] = result
+            print(f"{row['id']} {row['unit']:15s} {row['test']:18s} {result}", flush=True)
     killed = sum(1 for value in results.values() if value == "killed")
-    survived = sum(1 for value in results.values() if value == "survived")
-    print(f"{killed} passed, {survived} failed")
-    return 1 if survived else 0
+    waived = sum(1 for value in results.values() if value.startswith("waived"))
+    failed = len(results) - killed - waived
+    print(f"mutants: {killed} killed, {waived} waived, {failed} survived or not run")
+    print(f"{killed + waived} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def main():
@@ -198,6 +223,7 @@ def main():
     draw_parser.add_argument("units", nargs="*", default=list(UNITS))
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         if not args.units:

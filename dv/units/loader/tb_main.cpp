@@ -854,6 +854,25 @@ void AbortLoading(Bench& bench) {
                "job after an aborted load not on the freed side");
 }
 
+// An abort that meets the packet's last beats must drop them without a stray
+// unknown-packet event, and the job is either aborted or handed over whole.
+void AbortLoadingTail(Bench& bench, int offset) {
+  Job* a = bench.NewJob(0x96, 40);
+  Job* b = bench.NewJob(0x97, 40);
+  bench.Push(a);
+  bench.Push(b);
+  bench.Send(bench.Packet(a));
+  bench.Send(bench.Packet(b));
+  uint64_t at = static_cast<uint64_t>(bench.PacketBeats(a) + offset);
+  Trigger(bench, [&bench, at] { return bench.accepted_ >= at; }, [&bench, a] { bench.Abort(a); });
+  bench.Drain();
+  bench.Expect(bench.unknowns_ == 0, "unknown-packet event after an abort at the packet tail");
+  bool aborted = bench.finishes_.size() == 1 && bench.finishes_[0].first == a->slot &&
+                 bench.finishes_[0].second == kAborted;
+  bool loaded = bench.finishes_.empty() && bench.handovers_.size() == 2;
+  bench.Expect(aborted || loaded, "tail abort neither aborted nor loaded the job");
+}
+
 void AbortAfterLoaded(Bench& bench) {
   bench.take_blocked_ = true;
   Job* a = bench.NewJob(0xa1, bench.RandomK());
@@ -972,6 +991,9 @@ int main(int argc, char** argv) {
       {"abort_later_job", AbortLater},
       {"abort_later_job_early_packet", AbortLaterEarlyPacket},
       {"abort_loading", AbortLoading},
+      {"abort_loading_tail_2", [](Bench& b) { AbortLoadingTail(b, -2); }},
+      {"abort_loading_tail_1", [](Bench& b) { AbortLoadingTail(b, -1); }},
+      {"abort_loading_tail_0", [](Bench& b) { AbortLoadingTail(b, 0); }},
       {"abort_after_loaded", AbortAfterLoaded},
       {"reset_mid_packet", ResetMidPacket},
       {"first_cycle_after_reset", FirstCycleAfterReset},
