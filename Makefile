@@ -14,7 +14,7 @@ UNIT_TESTS := $(sort $(dir $(wildcard dv/units/*/Makefile)))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test test-units test-model test-top test-long formal synth pnr perf clean
+.PHONY: all lint elab test test-units test-model test-top test-long formal mutants synth pnr perf clean $(UNIT_TARGETS) $(FORMAL_TARGETS)
 
 all: lint elab test
 
@@ -35,15 +35,27 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net in $(CONFIG)"
 
 # TESTS
+# Unit testbench runs, one make target each so that they build in parallel.
+UNIT_RUNS := \
+  siso@CONFIGS=16_32_6 siso@CONFIGS=4_16_6 siso@CONFIGS=8_64_8 siso@CONFIGS=16_32_5 \
+  crc@CONFIGS=s16_w16,s16_w32,s16_w64 crc@CONFIGS=s4_w16,s4_w32,s4_w64 \
+  agu_perm@LANE_COUNTS=16 agu_perm@LANE_COUNTS=8,4 \
+  ext_output@SISO_COUNTS=16,8,4 loader@NUM_SISO=16 loader@NUM_SISO=4 regs@NUM_SISO=16
+UNIT_TARGETS := $(addprefix unit/,$(UNIT_RUNS))
+comma := ,
+
 test: test-model test-units test-top
 
 test-model:
 	$(MAKE) -C dv/model test BUILD=$(BUILD)/model
 
-test-units:
-	@set -e; for unit in $(UNIT_TESTS); do \
-	  $(MAKE) -C $$unit test BUILD=$(BUILD)/unit_$$(basename $$unit); \
-	done
+test-units: $(UNIT_TARGETS)
+
+$(UNIT_TARGETS):
+	$(eval unit_name := $(word 1,$(subst @, ,$(notdir $@))))
+	$(eval unit_arg := $(subst $(comma), ,$(word 2,$(subst @, ,$@))))
+	$(MAKE) -C dv/units/$(unit_name) test "$(unit_arg)" \
+	  BUILD=$(BUILD)/unit_$(subst @,_,$(subst =,_,$(subst $(comma),_,$(notdir $@))))
 
 test-top:
 	$(MAKE) -C dv/tb test BUILD=$(BUILD)/tb_$(CONFIG) NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH)
@@ -51,10 +63,15 @@ test-top:
 test-long:
 	$(MAKE) -C dv/tb test-long BUILD=$(BUILD)/tb_$(CONFIG) NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH)
 
-formal:
-	@set -e; for dir in $(sort $(dir $(wildcard dv/formal/*/Makefile))); do \
-	  $(MAKE) -C $$dir formal BUILD=$(BUILD)/formal_$$(basename $$dir); \
-	done
+FORMAL_TARGETS := $(addprefix formal/,$(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/Makefile)))))
+
+formal: $(FORMAL_TARGETS)
+
+$(FORMAL_TARGETS):
+	$(MAKE) -C dv/$@ formal BUILD=$(BUILD)/$(subst /,_,$@)
+
+mutants:
+	python3 dv/mutants/mutants.py run --jobs $(JOBS)
 
 perf:
 	$(MAKE) -C dv/model perf BUILD=$(BUILD)/model

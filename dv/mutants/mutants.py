@@ -210,8 +210,10 @@ def run(args):
             print(f"{row['id']} {row['unit']:15s} {row['test']:18s} {result}", flush=True)
     killed = sum(1 for value in results.values() if value == "killed")
     waived = sum(1 for value in results.values() if value.startswith("waived"))
-    failed = len(results) - killed - waived
-    print(f"mutants: {killed} killed, {waived} waived, {failed} survived or not run")
+    removed = sum(1 for value in results.values() if value in ("no build", "line gone"))
+    failed = len(results) - killed - waived - removed
+    print(f"mutants: {killed} killed, {waived} waived, {failed} survived, "
+          f"{removed} to leave the table (no build or line gone)")
     print(f"{killed + waived} passed, {failed} failed")
     return 1 if failed else 0
 
