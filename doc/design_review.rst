@@ -80,7 +80,8 @@ or run that covers it. Test names refer to the top-level testbench
        extrinsic.
      - Data corruption
      - The extrinsic subtracts the saturated sum that the branch metric used.
-     - ``inv_own_input``, model invariant tests
+     - ``inv_own_input`` (half 0), model invariant test with saturated sums,
+       SISO unit testbench against the model with saturating a-priori sums
    * - Output and second pass read the live job setup, which a later job has
        already overwritten (K=6144, then K=1008, then K=4096).
      - Data corruption

@@ -58,8 +58,7 @@ module htd_iter_ctrl
   typedef enum logic [2:0] {
     STATE_IDLE,
     STATE_HALF_START,
-    STATE_HALF_RUN,
-    STATE_DECIDE
+    STATE_HALF_RUN
   } state_e;
 
   state_e state_q;
@@ -96,6 +95,13 @@ module htd_iter_ctrl
   logic stop_agree;
   logic stop_limit;
   logic result_ready;
+  logic done_now;
+  logic agree_now;
+  logic crc_seen_now;
+  logic crc_pass_now;
+  logic continue_fire;
+  half_count_t half_next;
+  half_count_t half_start_index;
   stop_reason_e stop_reason;
   job_rec_t rec_base;
 
@@ -146,7 +152,7 @@ module htd_iter_ctrl
   // JOB START
   // The CRC constants of the next job are prepared while the current job runs,
   // so the start waits only when the next job arrived late.
-  assign job_start_fire = (state_q == STATE_IDLE) && next_valid_q && !next_aborted
+  assign job_start_fire = ((state_q == STATE_IDLE) || decide_fire) && next_valid_q && !next_aborted
                           && (ext_buf_state[alloc_buf_q] == HD_FREE) && crc_ctrl_ready
                           && !ctrl_next_setup;
 
@@ -154,13 +160,20 @@ module htd_iter_ctrl
   assign half_interleaved = half_q[0];
   assign half_last = half_count_t'({job_cfg_q.desc.iter_m1, 1'b1});
   assign job_aborted = regs_slot_abort[job_cfg_q.slot];
-  assign half_start_fire = (state_q == STATE_HALF_START) && !job_aborted && !ctrl_job_start
-                           && (agu_ctrl_ready || !half_interleaved);
-  assign result_ready = done_seen_q && (crc_seen_q || half_interleaved);
+
+  // HALF RESULT
+  // Results are used in the cycle they arrive, so a continuing job issues its
+  // next half without an extra decision cycle.
+  assign done_now = done_seen_q || ext_ctrl_half_done;
+  assign agree_now = ext_ctrl_half_done ? ext_ctrl_agree : agree_q;
+  assign crc_seen_now = crc_seen_q || crc_ctrl_result_valid;
+  assign crc_pass_now = crc_ctrl_result_valid ? crc_ctrl_pass : crc_pass_q;
+  assign result_ready = (state_q == STATE_HALF_RUN) && done_now
+                        && (crc_seen_now || half_interleaved);
 
   // DECISION
-  assign stop_crc = job_cfg_q.desc.stop_crc_en && !half_interleaved && crc_pass_q;
-  assign stop_agree = job_cfg_q.desc.stop_agree_en && (half_q != '0) && agree_q;
+  assign stop_crc = job_cfg_q.desc.stop_crc_en && !half_interleaved && crc_pass_now;
+  assign stop_agree = job_cfg_q.desc.stop_agree_en && (half_q != '0) && agree_now;
   assign stop_limit = (half_q == half_last);
 
   always_comb begin
@@ -176,8 +189,16 @@ module htd_iter_ctrl
   // The abort flag is sampled before the decision, so an abort that is
   // already visible wins and a later one is excluded by the ring.
   assign abort_fire = job_aborted && (state_q != STATE_IDLE);
-  assign decide_fire = (state_q == STATE_DECIDE) && !job_aborted
-                       && (stop_crc || stop_agree || stop_limit);
+  assign decide_fire = result_ready && !job_aborted && (stop_crc || stop_agree || stop_limit);
+  assign continue_fire = result_ready && !job_aborted && !(stop_crc || stop_agree || stop_limit);
+
+  assign half_next = (state_q == STATE_HALF_RUN) ? half_q + 1'b1 : half_q;
+  // A new job issues its first half in its start cycle, so a job switch costs
+  // no more than a half switch.
+  assign half_start_fire = job_start_fire
+                           || (!job_aborted && (agu_ctrl_ready || !half_next[0])
+                               && ((state_q == STATE_HALF_START) || continue_fire));
+  assign half_start_index = job_start_fire ? '0 : half_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,9 +213,11 @@ module htd_iter_ctrl
       unique case (state_q)
         STATE_IDLE: begin
           if (job_start_fire) begin
-            state_q <= STATE_HALF_START;
+            state_q <= STATE_HALF_RUN;
             alloc_buf_q <= !alloc_buf_q;
             half_q <= '0;
+            done_seen_q <= 1'b0;
+            crc_seen_q <= 1'b0;
           end
         end
 
@@ -209,8 +232,20 @@ module htd_iter_ctrl
         end
 
         STATE_HALF_RUN: begin
-          if (abort_fire) begin
+          if (decide_fire && job_start_fire) begin
+            alloc_buf_q <= !alloc_buf_q;
+            half_q <= '0;
+            done_seen_q <= 1'b0;
+            crc_seen_q <= 1'b0;
+          end else if (abort_fire || decide_fire) begin
             state_q <= STATE_IDLE;
+          end else if (continue_fire) begin
+            half_q <= half_next;
+            done_seen_q <= 1'b0;
+            crc_seen_q <= 1'b0;
+            if (!half_start_fire) begin
+              state_q <= STATE_HALF_START;
+            end
           end else begin
             if (ext_ctrl_half_done) begin
               done_seen_q <= 1'b1;
@@ -220,18 +255,6 @@ module htd_iter_ctrl
               crc_seen_q <= 1'b1;
               crc_pass_q <= crc_ctrl_pass;
             end
-            if (result_ready) begin
-              state_q <= STATE_DECIDE;
-            end
-          end
-        end
-
-        STATE_DECIDE: begin
-          if (abort_fire || decide_fire) begin
-            state_q <= STATE_IDLE;
-          end else begin
-            state_q <= STATE_HALF_START;
-            half_q  <= half_q + 1'b1;
           end
         end
 
@@ -256,11 +279,11 @@ module htd_iter_ctrl
     if (!rst_n) begin
       ctrl_half_cfg <= '0;
     end else if (half_start_fire) begin
-      ctrl_half_cfg.half <= half_q;
-      ctrl_half_cfg.interleaved <= half_q[0];
-      ctrl_half_cfg.first_half <= (half_q == '0);
-      ctrl_half_cfg.first_of_code <= (half_q[HALF_WIDTH-1:1] == '0);
-      ctrl_half_cfg.nii_sel <= half_q[1];
+      ctrl_half_cfg.half <= half_start_index;
+      ctrl_half_cfg.interleaved <= half_start_index[0];
+      ctrl_half_cfg.first_half <= (half_start_index == '0);
+      ctrl_half_cfg.first_of_code <= (half_start_index[HALF_WIDTH-1:1] == '0);
+      ctrl_half_cfg.nii_sel <= half_start_index[1];
     end
   end
 
@@ -279,13 +302,12 @@ module htd_iter_ctrl
       ctrl_half_start <= half_start_fire;
       ctrl_dp_flush <= abort_fire;
       ctrl_regs_decide_valid <= decide_fire;
-      ctrl_regs_half_done <= (state_q == STATE_HALF_RUN) && result_ready && !job_aborted;
+      ctrl_regs_half_done <= result_ready && !job_aborted;
     end
   end
 
-  assign ctrl_job_cfg = job_cfg_q;
+  assign ctrl_job_cfg  = job_cfg_q;
   assign ctrl_next_cfg = next_cfg;
-  assign ctrl_regs_decide_slot = job_cfg_q.slot;
 
   // BUFFER RECORD
   always_comb begin
@@ -308,12 +330,16 @@ module htd_iter_ctrl
       ctrl_ext_close_buf <= 1'b0;
       ctrl_ext_close_rec <= '0;
       ctrl_crc_final_valid <= 1'b0;
+      ctrl_regs_decide_slot <= '0;
       ctrl_crc_final_buf <= 1'b0;
       ctrl_crc_final_second_pass <= 1'b0;
     end else begin
       ctrl_ext_alloc_valid <= job_start_fire;
       ctrl_ext_close_valid <= decide_fire || abort_fire;
       ctrl_crc_final_valid <= decide_fire;
+      if (decide_fire) begin
+        ctrl_regs_decide_slot <= job_cfg_q.slot;
+      end
       if (job_start_fire) begin
         ctrl_ext_alloc_buf <= alloc_buf_q;
         ctrl_ext_alloc_rec <= '0;
@@ -330,8 +356,8 @@ module htd_iter_ctrl
         ctrl_ext_close_rec.last_interleaved <= half_interleaved;
         ctrl_ext_close_rec.aborted <= abort_fire;
         ctrl_ext_close_rec.stop <= abort_fire ? STOP_NONE : stop_reason;
-        ctrl_ext_close_rec.halves <= (abort_fire && (state_q != STATE_DECIDE)) ? half_q
-                                                                             : half_q + 1'b1;
+        ctrl_ext_close_rec.halves <= (decide_fire || ((state_q == STATE_HALF_RUN) && done_now))
+                                     ? half_q + 1'b1 : half_q;
       end
       if (decide_fire) begin
         ctrl_crc_final_buf <= job_cfg_q.hd_buf;

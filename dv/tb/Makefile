@@ -45,7 +45,7 @@ TEST ?= smoke
 RUNNER := python3 $(TB_DIR)/run_tests.py --binary $(BINARY) --known $(TB_DIR)/known_failures.txt \
   --timeout $(TIMEOUT)
 
-.PHONY: build test test-long selftest run lint list clean
+.PHONY: build test test-long test-params selftest run lint list clean
 
 build: $(BINARY)
 
@@ -61,6 +61,9 @@ test: $(BINARY)
 
 test-long: $(BINARY)
 	$(RUNNER) $(TB_DIR)/tests_long.txt
+
+test-params: $(BINARY)
+	$(RUNNER) $(TB_DIR)/tests_params.txt
 
 # corrupted expectations must fail
 selftest: $(BINARY)

@@ -1021,6 +1021,7 @@ void Env::monitor_job_cfg(const std::array<int, 18>& fields) {
 }
 
 void Env::monitor_half_cfg(const std::array<int, 6>& fields) {
+  half_start_cycles_.push_back(cycle_);
   CfgEvent event;
   event.job = false;
   std::copy(fields.begin(), fields.end(), event.fields.begin());

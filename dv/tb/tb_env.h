@@ -288,6 +288,7 @@ class Env {
   void set_monitor(bool enabled) { monitor_enabled_ = enabled; }
   JobPtr decoding_job() const { return monitor_job_; }
   int decoding_half() const { return monitor_half_; }
+  const std::vector<uint64_t>& half_start_cycles() const { return half_start_cycles_; }
   int decoding_half_writes() const { return monitor_half_writes_; }
   uint64_t monitor_writes() const { return monitor_writes_total_; }
 
@@ -423,6 +424,7 @@ class Env {
   JobPtr monitor_job_;
   bool monitor_job_pending_ = false;  // start seen, job not yet resolved
   int monitor_half_ = -1;
+  std::vector<uint64_t> half_start_cycles_;
   bool monitor_half_open_ = false;
   int monitor_half_writes_ = 0;
   std::vector<uint8_t> monitor_seen_;

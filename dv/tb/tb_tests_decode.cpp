@@ -117,15 +117,26 @@ HTD_TEST(uc1_throughput, 100000) {
   }
   const double mean = count ? double(total) / count : 0.0;
   const double ratio = cycles ? double(busy) / cycles : 0.0;
+
+  // Half gap: half starts minus the L issue cycles, across halves and jobs alike.
+  const auto& starts = env.half_start_cycles();
+  const uint64_t issue_cycles = 6144 / kNumSiso / 2;
+  uint64_t largest_gap = 0;
+  for (size_t i = 12 * window_start; i + 1 < starts.size() && i + 1 < 12 * window_end; ++i) {
+    largest_gap = std::max(largest_gap, starts[i + 1] - starts[i] - issue_cycles);
+  }
   std::ostringstream text;
   text << "completion spacing max " << largest << " mean " << mean << " cycles over " << count
-       << " blocks, SISO busy " << busy << "/" << cycles << " = " << ratio;
+       << " blocks, SISO busy " << busy << "/" << cycles << " = " << ratio
+       << ", largest half gap " << largest_gap << " cycles";
   env.note(text.str());
   env.check(read_done, "statistics were not read");
   env.check(cycles > 0 && busy <= cycles, "SISO busy count above the cycle count");
   if (kNumSiso == 16 && kWindowLen == 32) {
     env.check(largest <= 2900, "completion spacing " + std::to_string(largest) + " above 2900");
     env.check(ratio >= 0.85, "SISO busy ratio below 0.85");
+    env.check(largest_gap > 0 && largest_gap <= 32,
+              "half gap " + std::to_string(largest_gap) + " outside 1 to 32 cycles");
   } else {
     env.note("spacing and busy limits apply to the default build only");
   }
@@ -142,7 +153,8 @@ HTD_TEST(uc2_bitexact, 400000) {
   };
   const Point points[] = {{1024, 0.4}, {1024, 0.8}, {1024, 1.2},
                           {6144, 0.2}, {6144, 0.5}, {6144, 0.8}};
-  env.set_watchdog(uint64_t(per_point) * 6 * 3200 + 50000);
+  // A K=6144 job takes about 2700 cycles at 16 lanes and scales with 16/S.
+  env.set_watchdog(uint64_t(per_point) * 6 * 3200 * (16 / kNumSiso) + 50000);
   env.set_input_gaps(0.1);
   env.set_output_ready(0.8);
   std::vector<JobPtr> jobs;
@@ -190,35 +202,13 @@ HTD_TEST(inv_own_input, 200000) {
     variants.push_back(perturbed(env, base, tag++, position, value));
   }
 
-  // saturated a priori: the flipped position must see |sys + La| above the sum limit
-  Descriptor sat_desc = make_desc(env, 1024, 20);
-  sat_desc.iter_m1 = 2;
-  JobPtr sat_base = saturated_job(env, sat_desc);
-  JobPtr sat_variant;
-  int sat_position = -1;
-  const int sum_max = (1 << kLlrWidth) - 1;
-  for (int attempt = 0; attempt < 40 && !sat_variant; ++attempt) {
-    const int position = env.random_int(0, sat_desc.k - 1);
-    JobPtr candidate = perturbed(env, sat_base, 21, position, -saturate_chan(sat_base->sys[position]));
-    for (size_t h = 1; h < candidate->model.trace.size(); ++h) {
-      const int sum = saturate_chan(candidate->sys[position]) + candidate->model.trace[h - 1].ext[position];
-      if (std::abs(sum) > sum_max) {
-        sat_variant = candidate;
-        sat_position = position;
-        break;
-      }
-    }
-  }
-  if (!sat_variant) throw TestFailure("no position with a saturated a priori sum found");
-
   env.submit(base);
   for (const auto& job : variants) env.submit(job);
-  env.submit(sat_base);
-  env.submit(sat_variant);
   env.finish();
 
+  // Only half 0 sees identical inputs elsewhere in the block, and its a priori is
+  // zero, so the saturated case is checked at SISO level (model and SISO unit testbench).
   for (size_t i = 0; i < variants.size(); ++i) check_ext_equal(env, base, variants[i], 0, positions[i]);
-  check_ext_equal(env, sat_base, sat_variant, 0, sat_position);
 }
 
 HTD_TEST(inv_one_iteration, 100000) {

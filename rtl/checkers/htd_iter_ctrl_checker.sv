@@ -60,7 +60,7 @@ module htd_iter_ctrl_checker
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_regs_decide_valid |-> !decided_q);
 
   no_half_after_decision_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_half_start |-> !decided_q);
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_half_start && !ctrl_job_start |-> !decided_q);
 
   // CONFIGURATION STABILITY
   job_cfg_stable_a :

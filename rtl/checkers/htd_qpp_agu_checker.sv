@@ -141,7 +141,7 @@ module htd_qpp_agu_checker
 
   a_half_start_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_half_start |-> (agu_ctrl_ready || !ctrl_half_cfg.interleaved) && !ctrl_job_start);
+    ctrl_half_start |-> (agu_ctrl_ready || !ctrl_half_cfg.interleaved));
 
   a_half_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
