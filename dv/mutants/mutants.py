@@ -160,7 +160,11 @@ def run_one(row, build_root):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return "line gone"
+        # A line that moved is still the same line when its text is unique.
+        matches = [number for number, line in enumerate(lines) if row["old"] in line]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
