@@ -112,6 +112,31 @@ def draw(args):
     write_table(rows)
 
 
+def draw_more(args):
+    """Adds rows for a unit whose earlier rows left the table."""
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    files, kind, _, test = UNITS[args.unit]
+    places = [place for place in candidates(files)
+              if tuple(place.rsplit(":", 1)) not in taken]
+    for place in shuffle(places, args.count):
+        path, number = place.rsplit(":", 1)
+        with open(os.path.join(REPO, path)) as handle:
+            line = handle.readlines()[int(number) - 1].rstrip("\n")
+        code = line.split("//")[0].rstrip()
+        old, new, mutated = mutate(code)
+        next_id = max(int(row["id"][1:]) for row in rows) + 1
+        rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "kind": kind, "file": path,
+                     "line": number, "old": code.strip(), "new": mutated.strip(), "test": test})
+    write_table(rows)
+
+
+def drop(args):
+    """Removes rows that did not build or whose line is gone."""
+    rows = [row for row in read_table() if row["id"] not in args.ids]
+    write_table(rows)
+
+
 def read_table():
     if not os.path.exists(TABLE):
         return []
@@ -227,10 +252,21 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("units", nargs="*", default=list(UNITS))
+    more_parser = commands.add_parser("draw-more")
+    more_parser.add_argument("unit", choices=list(UNITS))
+    more_parser.add_argument("count", type=int)
+    drop_parser = commands.add_parser("drop")
+    drop_parser.add_argument("ids", nargs="+")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
+    if args.command == "draw-more":
+        draw_more(args)
+        return 0
+    if args.command == "drop":
+        drop(args)
+        return 0
     if args.command == "draw":
         if not args.units:
             args.units = list(UNITS)
