@@ -14,7 +14,7 @@ UNIT_TESTS := $(sort $(dir $(wildcard dv/units/*/Makefile)))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test test-units test-model test-top test-long formal mutants synth pnr perf clean $(UNIT_TARGETS) $(FORMAL_TARGETS)
+.PHONY: all lint elab test test-units test-model test-top test-long formal coverage mutants synth pnr perf clean test-params $(UNIT_TARGETS) $(FORMAL_TARGETS) $(PARAM_RUNS)
 
 all: lint elab test
 
@@ -60,6 +60,17 @@ $(UNIT_TARGETS):
 test-top:
 	$(MAKE) -C dv/tb test BUILD=$(BUILD)/tb_$(CONFIG) NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH)
 
+# Two further builds that cover S = 4 and 8, W = 16 and 64, LLR_WIDTH 5 and 8.
+PARAM_RUNS := params/4_16_5 params/8_64_8
+
+test-params: $(PARAM_RUNS)
+
+$(PARAM_RUNS):
+	$(eval param_values := $(subst _, ,$(notdir $@)))
+	$(MAKE) -C dv/tb test-params NUM_SISO=$(word 1,$(param_values)) \
+	  WINDOW_LEN=$(word 2,$(param_values)) LLR_WIDTH=$(word 3,$(param_values)) \
+	  BUILD=$(BUILD)/tb_s$(word 1,$(param_values))_w$(word 2,$(param_values))_l$(word 3,$(param_values))
+
 test-long:
 	$(MAKE) -C dv/tb test-long BUILD=$(BUILD)/tb_$(CONFIG) NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH)
 
@@ -69,6 +80,9 @@ formal: $(FORMAL_TARGETS)
 
 $(FORMAL_TARGETS):
 	$(MAKE) -C dv/$@ formal BUILD=$(BUILD)/$(subst /,_,$@)
+
+coverage:
+	$(MAKE) -C dv/coverage coverage BUILD_DIR=$(BUILD)/coverage JOBS=$(JOBS)
 
 mutants:
 	python3 dv/mutants/mutants.py run --jobs $(JOBS)

@@ -1,0 +1,364 @@
+Verification
+============
+
+The turbo decoder is checked against the bit-exact C++ reference model in
+``dv/model`` at two levels. Unit testbenches under ``dv/units`` drive single
+units, and the top-level testbench in ``dv/tb`` drives the ports of
+``htd_turbo_decoder`` from C++ with the assertion checkers of ``rtl/checkers``
+bound in. We measure line and branch coverage of the RTL and a set of cover
+points on the top-level test list, which ``make -C dv/tb test`` runs.
+
+Top-level testbench
+-------------------
+
+Every test builds its jobs with the model and then checks the engine against
+it. These checks apply to every test:
+
+- each completion matches the model in tag, status, half count, stop reason
+  and CRC result, in submission order
+- each hard-decision packet has the right tag, length and zero padding, and
+  its bits match the model
+- every extrinsic write-back (``u_ext_mem.perm_ext_wr``) of every half matches
+  the model, and each position is written once per half
+- ``ctrl_job_cfg`` and ``ctrl_half_cfg`` change only with their start strobes
+  and hold the expected values
+- the ports are quiet during reset, and an output beat is held stable while
+  ``hard_tready`` is low
+- every job completes and ``LEVEL`` reads zero at the end
+
+A test runs with ``+seed=1`` unless the list gives a seed. The list is
+``dv/tb/tests.txt``.
+
+Test list
+---------
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``reg_id_config``
+     - ``ID``, ``CONFIG`` and reset values, zero reads of write-only
+       registers, unaligned addresses
+   * - ``reg_strobes``
+     - Byte strobes on the staging and enable registers
+   * - ``reg_pslverr``
+     - Error responses for unmapped addresses, read-only writes, partial
+       command strobes and an empty ``COMPLETION`` pop, with no side effect
+   * - ``reg_level_full``
+     - ``LEVEL`` while 16 slots fill, ``SLOT_FULL``, a full completion FIFO
+       and completions waiting in their slots
+   * - ``reg_status_w1c``
+     - Every sticky ``STATUS`` bit set and cleared one at a time, and
+       ``COMP_AVAILABLE`` ignoring writes
+   * - ``reg_irq``
+     - ``irq`` for each ``STATUS`` cause, masked and enabled
+   * - ``reg_stats``
+     - Every statistics counter against the testbench count, and
+       ``STAT_CLEAR``
+
+Decoding
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``smoke``
+     - One K=40 and one K=6144 job
+   * - ``uc1_throughput``
+     - Twelve K=6144 jobs back to back, completion spacing at most 2900 cycles
+       and SISO busy ratio at least 0.85 in the default build
+   * - ``uc2_bitexact``
+     - K=1024 and K=6144 around the waterfall with early stop on and off
+   * - ``inv_own_input``
+     - The half-0 extrinsic of a position does not depend on its own
+       systematic LLR, also with a saturated a priori sum
+   * - ``inv_one_iteration``
+     - Noiseless blocks stop after one half by CRC and after two by agreement
+   * - ``inv_llr_doubling``
+     - Doubled LLRs give doubled extrinsics when nothing saturates and scaling
+       is off
+   * - ``corner_k40_p1``
+     - K=40 and K=48 decode with P=1
+   * - ``corner_all_zero``
+     - All-zero input decodes to zeros with each stop rule
+   * - ``corner_tail_saturated``
+     - Tail LLRs at the largest and most negative codes
+   * - ``corner_p_change``
+     - P changes from job to job
+   * - ``corner_k544``
+     - Segments whose last window holds only one or two radix-4 steps
+   * - ``corner_noiseless_6iter``
+     - Six iterations on noiseless input
+   * - ``pair_long_short``
+     - A short job with agreement stop right after a long one
+   * - ``pair_crc_polys``
+     - Both CRC polynomials, jobs that end on an interleaved half, and data
+       protected by the other polynomial
+
+Early stop
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``stop_crc``
+     - CRC stop happens and is reported on a natural half with CRC pass
+   * - ``stop_agree``
+     - Agreement stop happens after at least two halves
+   * - ``stop_both``
+     - Both rules enabled at three signal-to-noise ratios
+   * - ``stop_crc_fail``
+     - No CRC stop on data without a valid CRC
+   * - ``stop_no_bubble``
+     - The gap between jobs is at most the gap between halves plus 8 cycles
+
+Mixed traffic and robustness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``mixed_random``
+     - Forty random jobs with rejected descriptors, random K, iterations, stop
+       rules, scaling and polynomial, input gaps and output backpressure
+   * - ``mixed_rejected``
+     - Each validation rule, rejected pushes in a row, and a legal pair that
+       is not a permutation
+   * - ``mixed_iterations``
+     - Every iteration count from 1 to 8 at the limit and with early stop
+   * - ``robust_backpressure``
+     - Heavy input gaps and output backpressure
+
+Abort and reset
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``abort_queued``
+     - Abort of a queued job
+   * - ``abort_loading``
+     - Abort while the packet loads, rest of the packet dropped
+   * - ``abort_loaded``
+     - Abort of a loaded job waiting to decode
+   * - ``abort_decoding``
+     - Abort in the middle of half 3, reported with three halves
+   * - ``abort_half_boundary``
+     - Abort written as half 1 ends, reported with two halves
+   * - ``abort_output``
+     - Abort after the last-half decision sets ``ABORT_NO_MATCH``
+   * - ``abort_no_match``
+     - Abort of an unknown tag sets ``ABORT_NO_MATCH``
+   * - ``tag_reuse_after_abort``
+     - Tag reservation after a queued abort, cleared both ways
+   * - ``reset_mid_traffic``
+     - Reset with jobs in flight, every register back to its reset value
+   * - ``reset_first_cycle``
+     - Access in the first cycle after reset, input waiting through reset
+
+Input framing
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``frame_early_tlast``
+     - ``llr_tlast`` before the tail beat
+   * - ``frame_missing_tlast``
+     - No ``llr_tlast`` on the tail beat
+   * - ``frame_tag_change``
+     - Tag change inside a packet
+   * - ``frame_sop_inside``
+     - A ``sop`` beat inside a packet starts the next packet
+   * - ``frame_unknown_tag``
+     - Packet for no waiting job, ``UNKNOWN_PACKET``
+   * - ``frame_later_job``
+     - Packet for a later job completes the earlier ones with INPUT_ERROR
+   * - ``frame_before_desc``
+     - Packet ahead of its descriptor is held after two beats
+   * - ``frame_rejected_desc``
+     - Packet of a rejected descriptor is dropped
+   * - ``frame_reset_mid_packet``
+     - Rest of a packet cut by reset is dropped
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in
+``dv/coverage/htd_cover_points.sv``, bound into ``htd_turbo_decoder`` by
+``dv/coverage/htd_cover_binds.sv``. They use only the top ports and the unit
+interface signals. A completion counts when firmware pops it from
+``COMPLETION`` without an error, and the iterations of an OK job are its
+halves divided by two, rounded up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hit when
+   * - ``cp_status_ok``, ``cp_status_rejected``, ``cp_status_input_error``,
+       ``cp_status_aborted``
+     - A completion with that status is popped
+   * - ``cp_stop_limit``, ``cp_stop_crc``, ``cp_stop_agree``
+     - An OK completion with that stop reason is popped
+   * - ``cp_iterations_1`` to ``cp_iterations_8``
+     - An OK completion with that many iterations is popped
+   * - ``cp_parallel_1`` to ``cp_parallel_16``
+     - ``ctrl_job_start`` with that P (points above ``NUM_SISO`` are not
+       built)
+   * - ``cp_start_beside_output``
+     - ``ctrl_job_start`` while the other hard-decision buffer is in output
+   * - ``cp_second_pass_queued``
+     - A second-pass request (``ctrl_crc_final_second_pass``) while the other
+       buffer's second pass has no result on ``crc_out_valid`` yet
+   * - ``cp_abort_decoding``
+     - ``ctrl_dp_flush``
+   * - ``cp_ring_full``
+     - ``regs_q_tail`` is 16 slots ahead of ``regs_q_head``
+   * - ``cp_completion_fifo_full``
+     - A ``LEVEL`` read shows 16 completions
+   * - ``cp_output_backpressure``
+     - ``hard_tvalid`` high and ``hard_tready`` low
+   * - ``cp_input_held``
+     - ``llr_tvalid`` high and ``llr_tready`` low
+   * - ``cp_agree_true``, ``cp_agree_false``
+     - ``ext_ctrl_half_done`` after half 0 with ``ext_ctrl_agree`` high or low
+   * - ``cp_short_last_window``
+     - ``ctrl_job_start`` with a last window shorter than ``WINDOW_LEN``
+
+Coverage measurement
+--------------------
+
+``make -C dv/coverage coverage`` builds the top-level testbench into
+``build/coverage`` with the flags of ``dv/tb/Makefile`` plus
+``--coverage-line --coverage-user``. Toggle coverage is off. Each test of
+``dv/tb/tests.txt`` runs in its own directory and writes its own
+``coverage.dat``. The runs are merged with ``verilator_coverage --write``,
+annotated with ``verilator_coverage --annotate-all`` and summarised by
+``dv/coverage/htd_coverage.py``. The results are in ``build/coverage/report``:
+
+- ``summary.txt`` holds the table per file, the exclusions used and the
+  cover point hits
+- ``uncovered.txt`` lists every uncovered point with its source line
+- ``annotated`` holds the annotated sources
+- ``merged.dat`` is the merged data
+
+The testbench does not write coverage itself, and it deletes its simulation
+context right after calling ``final()``. The cover-point module therefore
+writes the data from a ``final`` block through the DPI function
+``htd_cover_write`` in ``dv/coverage/htd_cover_write.cpp``.
+
+Verilator reports line points (statement blocks, case items and ``if`` arms)
+and branch points (both arms of every ``if`` and ``?:``). A figure is points
+hit over points counted, and each parameter set of a module counts on its
+own, as in ``verilator_coverage --report summary``. The figures cover the
+files of ``rtl/htd.f`` only, so checkers, monitors and the cover module are
+left out.
+
+The target fails when:
+
+- line or branch coverage over all files is below 90 %
+- a cover point is never hit
+- a test fails or leaves no ``coverage.dat``
+- the parsed totals disagree with ``verilator_coverage --report summary``
+- an exclusion matches no uncovered point
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one region per line
+as ``file:first-last | source text | reason``. Only uncovered points in the
+region are removed. An exclusion whose source text is no longer on its first
+line is dropped and fails the run, so a shifted line number is caught.
+
+The measurement has these limits:
+
+- Verilator does not count an ``if`` arm that ends in ``return``. The
+  saturation arms of ``apri_sum`` in ``htd_siso`` and ``extrinsic`` in
+  ``htd_siso_llr`` therefore show as uncovered although the total call count
+  is higher than the count of the fall-through path.
+- Package functions carry no points, so ``htd_pkg::select_log2p`` is seen
+  only through the ``cp_parallel_*`` points.
+- ``htd_llr_loader`` and ``htd_turbo_decoder`` hold only instances and
+  assignments and have no points.
+- ``htd_ram_macro_1r1w`` and ``htd_ram_macro_1rw`` are built only with
+  ``HTD_ASAP7_MACROS`` and are not measured.
+- The unit testbench runs are not merged.
+
+Results
+-------
+
+The figures below were measured by ``make -C dv/coverage coverage`` in the
+default build (S=16, W=32, LLR_WIDTH=6) over the 49 tests of
+``dv/tb/tests.txt``. Files not listed are at 100 % line and branch coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Line
+     - Branch
+   * - ``htd_iter_ctrl.sv``
+     - 22/24 (91.7 %)
+     - 46/50 (92.0 %)
+   * - ``htd_llr_place.sv``
+     - 24/26 (92.3 %)
+     - 40/44 (90.9 %)
+   * - ``htd_siso.sv``
+     - 12/13 (92.3 %)
+     - 29/30 (96.7 %)
+   * - ``htd_siso_llr.sv``
+     - 16/17 (94.1 %)
+     - 13/14 (92.9 %)
+   * - Total
+     - 417/423 (98.6 %)
+     - 554/564 (98.2 %)
+
+Three line points are excluded, the ``default`` arms of the state machines in
+``htd_crc_second_pass``, ``htd_iter_ctrl`` and ``htd_output``. Every cover
+point was hit. The least hit were ``cp_abort_decoding`` (2),
+``cp_second_pass_queued`` (6), ``cp_status_aborted`` (8) and
+``cp_start_beside_output`` (18).
+
+Each uncovered point is a feature that no test reaches, a path that the
+current timing never takes, or an arm that the tool does not count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Location
+     - Condition not reached
+     - Reason
+   * - ``htd_llr_place.sv`` 165 to 169
+     - Abort of a loading job while a beat is at the head of the input buffer
+     - Untested feature
+   * - ``htd_llr_place.sv`` 207
+     - ``sop`` beat ending a drop
+     - Untested feature
+   * - ``htd_llr_place.sv`` 237
+     - Packet for no waiting job that is a single beat with ``llr_tlast``
+     - Untested feature
+   * - ``htd_iter_ctrl.sv`` 224 to 230, 246
+     - ``STATE_HALF_START``, entered only when an interleaved half must wait
+       for ``agu_ctrl_ready``
+     - Not reached in any test. The AGU setup, at most 32 cycles by its
+       checker, is expected to end before the shortest half 0.
+   * - ``htd_iter_ctrl.sv`` 250
+     - ``ext_ctrl_half_done`` while the CRC result of a natural half is still
+       pending
+     - Not reached in any test. The CRC result never came later than the
+       half-done pulse.
+   * - ``htd_siso.sv`` 62 to 65, ``htd_siso_llr.sv`` 77 to 80
+     - Saturation arms that end in ``return``
+     - Not counted by Verilator
