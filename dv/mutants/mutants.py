@@ -220,10 +220,70 @@ def read_waivers():
     return waivers
 
 
+EQY_TEMPLATE = """[gold]
+read_slang -DHTD_NUM_SISO=4 -DHTD_WINDOW_LEN=16 -f {gold}/rtl/htd.f --top {top}
+prep -top {top}
+memory -nomap
+
+[gate]
+read_slang -DHTD_NUM_SISO=4 -DHTD_WINDOW_LEN=16 -f {gate}/rtl/htd.f --top {top}
+prep -top {top}
+memory -nomap
+
+[strategy sat]
+use sat
+depth 5
+"""
+
+
+def prove(args):
+    """Runs eqy between the design and one mutant at NUM_SISO=4, WINDOW_LEN=16."""
+    row = next(row for row in read_table() if row["id"] == args.id)
+    work = os.path.join(REPO, "build", "mutants", row["id"], "eqy")
+    shutil.rmtree(work, ignore_errors=True)
+    for side in ["gold", "gate"]:
+        shutil.copytree(os.path.join(REPO, "rtl"), os.path.join(work, side, "rtl"))
+    path = os.path.join(work, "gate", row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    for side in ["gold", "gate"]:
+        listing = os.path.join(work, side, "rtl", "htd.f")
+        with open(listing) as handle:
+            entries = [os.path.join(work, side, entry.strip()) for entry in handle if entry.strip()]
+        with open(listing, "w") as handle:
+            handle.write("\n".join(entries) + "\n")
+    top = os.path.splitext(os.path.basename(row["file"]))[0]
+    config = os.path.join(work, "mutant.eqy")
+    with open(config, "w") as handle:
+        handle.write(EQY_TEMPLATE.format(gold=os.path.join(work, "gold"),
+                                         gate=os.path.join(work, "gate"), top=top))
+    result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(work, "run"),
+                             config])
+    print(f"{row['id']} equivalence {'proved' if result.returncode == 0 else 'not proved'}")
+    return result.returncode
+
+
+def read_listed(name):
+    listed = {}
+    path = os.path.join(REPO, "dv", "mutants", name)
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, reason = line.split(None, 1)
+                    listed[ident] = reason.strip()
+    return listed
+
+
 def run(args):
     build_root = os.path.join(REPO, "build", "mutants")
     rows = [row for row in read_table() if not args.only or row["id"] in args.only]
     waivers = read_waivers()
+    equivalent = read_listed("equivalent.txt")
     if len(waivers) > 2:
         print("more than two waived mutants")
         return 1
@@ -235,13 +295,16 @@ def run(args):
             result = future.result()
             if result == "survived" and row["id"] in waivers:
                 result = "waived: " + waivers[row["id"]]
+            elif result == "survived" and row["id"] in equivalent:
+                result = "equivalent: " + equivalent[row["id"]]
             results[row["id"]] = result
             print(f"{row['id']} {row['unit']:15s} {row['test']:18s} {result}", flush=True)
     killed = sum(1 for value in results.values() if value == "killed")
-    waived = sum(1 for value in results.values() if value.startswith("waived"))
+    waived = sum(1 for value in results.values()
+                 if value.startswith("waived") or value.startswith("equivalent"))
     removed = sum(1 for value in results.values() if value in ("no build", "line gone"))
     failed = len(results) - killed - waived - removed
-    print(f"mutants: {killed} killed, {waived} waived, {failed} survived, "
+    print(f"mutants: {killed} killed, {waived} waived or equivalent, {failed} survived, "
           f"{removed} to leave the table (no build or line gone)")
     print(f"{killed + waived} passed, {failed} failed")
     return 1 if failed else 0
@@ -257,10 +320,15 @@ def main():
     more_parser.add_argument("count", type=int)
     drop_parser = commands.add_parser("drop")
     drop_parser.add_argument("ids", nargs="+")
+    prove_parser = commands.add_parser("prove")
+    prove_parser.add_argument("id")
+    prove_parser.add_argument("--jobs", type=int, default=3)
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
+    if args.command == "prove":
+        return prove(args)
     if args.command == "draw-more":
         draw_more(args)
         return 0

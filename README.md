@@ -59,17 +59,28 @@ The make variables `NUM_SISO`, `WINDOW_LEN` and `LLR_WIDTH` set them.
 ## Build and test
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
-with SymbiYosys, Verible, g++ and make.
+with SymbiYosys and eqy, Verible, g++ and make.
 
 ```
-make lint elab test
+make -j8 lint elab test test-params formal mutants
 ```
 
-This is what CI runs. `make lint` runs Verilator `-Wall` and slang on the
-design with and without its assertion checkers, `make elab` reads the design
-into Yosys and fails on any latch, combinational loop, undriven or multiply
-driven net, and `make test` runs the reference model's self-tests, the unit
-testbenches and the top-level tests.
+This is what CI runs (`.ci/run`).
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the design, with and without its assertion checkers |
+| `make elab` | Yosys reads the design and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make test` | Reference model self-tests, unit testbenches (SISO array, QPP AGU and network, CRC, loader, registers, extrinsic memory and output) over several builds, and the top-level test list at the default build |
+| `make test-params` | A subset of the top-level tests at the builds (4, 16, 5) and (8, 64, 8) |
+| `make test-long` | The long top-level list (200 blocks of use case 1, 50 blocks per point of use case 2, long random runs) |
+| `make formal` | SymbiYosys: bank distinctness and QPP positions of the network at K=64, P=4 (bounded, 30 cycles), and no job lost or duplicated by the job ring (k-induction) |
+| `make mutants` | The committed table of 30 deliberate one-line test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its catching test |
+| `make perf` | Coding performance of the fixed-point model against floating-point Max-Log-MAP (outside CI, long) |
+
+Every top-level test compares hard bits, completions and every half's
+extrinsics, observed on the write-back to the extrinsic memory, with the
+bit-exact C++ model in `dv/model`.
 
 ## Documents
 
@@ -77,3 +88,47 @@ testbenches and the top-level tests.
 - `doc/microarchitecture.rst`: units, memories, schedule and numerics
 - `doc/design_review.rst`: faults found in the plan and their fixes
 - `include/htd_regs.h`: register header for firmware
+
+## Measured results
+
+Default build (16 SISOs, 32-step windows, 6-bit LLRs). Each figure names the
+make target that measured it.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Completion spacing, K=6144, 6 iterations, early stop off, 200 blocks back to back | at most 2900 cycles | 2688 cycles (max and mean over 197 spacings) | `make test-long` (`uc1_throughput +blocks=200`) |
+| SISO busy over the same window | at least 85% | 92.9% | `make test-long` |
+| Gap between halves, within and across jobs, W=32 | at most 32 cycles | 32 cycles | `make test-long`, also `make test` on 12 blocks |
+| Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 878 Mbit/s (6144 bits per 2688 cycles) | `make test-long` |
+| Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` |
+| Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024 | at most 0.15 dB | 0.157 dB | `make perf` |
+| Same at K=6144 | at most 0.15 dB | 0.194 dB | `make perf` |
+| Line and branch coverage of the RTL by the top-level list | 90% | 98.6% lines, 98.2% branches, 30 of 30 cover points | `make coverage` |
+| Deliberate one-line test bugs caught | 30, at most two waived | see `dv/mutants/mutants.tsv` and `make mutants` | `make mutants` |
+
+The parameter range was run with the full top-level list at the builds (S, W,
+LLR_WIDTH) = (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6),
+(16, 64, 5), (4, 32, 8) and (16, 32, 8), and CI runs a subset at (4, 16, 5) and
+(8, 64, 8) (`make test-params`). Throughput limits apply to the default build.
+Completion spacing of K=6144 at 6 iterations was 9542 cycles at S=4 and 5030
+at S=8 (`make -C dv/tb test NUM_SISO=...`).
+
+## Known issues
+
+- The fixed-point decoder loses 0.157 dB (K=1024) and 0.194 dB (K=6144)
+  against floating-point Max-Log-MAP at FER 1e-2, above the 0.15 dB target.
+  Quantization costs a few hundredths of a dB. Most of the loss comes from the
+  32-step windows, whose boundary metrics are all zero in the first half of
+  each code and come from the previous half afterwards.
+- After a last window of exactly two trellis steps (M mod W = 2, for example
+  K=544 at 16 SISOs) the stored boundary metrics can differ by up to 5 DELTA,
+  so the next half's first backward compare of the window before it could see
+  a spread of 7 DELTA, above the 2^(LLR_WIDTH+3) that modulo metrics allow.
+  The bound proof covers every other window. No test has reached it, and the
+  SISO checker asserts the 5 DELTA bound on every compare.
+- The reserved tags of jobs aborted before their packets are cleared together,
+  not one by one. When a stale packet of one such job is dropped, the
+  reservation of another aborted job's tag ends with it, so a second stale
+  packet is then placed like any other packet.
+- `make pnr`, the gate-level simulation of the synthesized netlist and timing
+  sign-off at both corners have not been run.
