@@ -168,9 +168,8 @@ extrinsic RAM, and after the early-stop decision for that half is known. The
 controller decides in the cycle the last write is reported and issues the next
 half, or the next job's first half, in the same cycle. The gap between the last
 issue of one half and the first issue of the next is then the last window's
-backward pass plus the read, SISO and write pipelines: 32 cycles at W=32, made
-of 16 backward steps, 3 read, 8 SISO, 3 write-back, 1 report and 1 issue
-cycle.
+backward pass plus the read, SISO and write pipelines, which comes to 32
+cycles at W=32 in the ``uc1_throughput`` test.
 
 Numerics
 --------
