@@ -150,6 +150,12 @@ class Bench {
       failing.halves = 4;
       failing.modes = {BitsMode::kPass, BitsMode::kRandom, BitsMode::kPassFlipped, BitsMode::kPassFlipped};
       run_job(failing);
+
+      JobSpec live_failing = live;
+      live_failing.poly = random_poly();
+      live_failing.buf = next_buf();
+      live_failing.modes = {BitsMode::kPass, BitsMode::kRandom, BitsMode::kPassFlipped};
+      run_job(live_failing);
     }
   }
 
