@@ -24,6 +24,8 @@ lint:
 	verilator --lint-only -Wall --assert $(DEFINES) -f $(RTL_F) -f $(CHECKERS_F) --top-module $(TOP)
 	slang --quiet $(DEFINES) -f $(RTL_F) --top $(TOP)
 	slang --quiet $(DEFINES) -f $(RTL_F) -f $(CHECKERS_F) --top $(TOP)
+	verilator --lint-only -Wall -DHTD_ASAP7_MACROS $(DEFINES) -f $(RTL_F) -f syn/macros.f \
+	  -f dv/macros/models.f --top-module $(TOP)
 
 # ELABORATION
 elab:
@@ -83,6 +85,14 @@ $(FORMAL_TARGETS):
 
 coverage:
 	$(MAKE) -C dv/coverage coverage BUILD_DIR=$(BUILD)/coverage JOBS=$(JOBS)
+
+# SYNTHESIS AND LAYOUT
+synth:
+	NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) NUM_CORES=4 syn/run_synth.sh
+
+pnr:
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=4 \
+	  NUM_SISO=4 WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) finish
 
 mutants:
 	python3 dv/mutants/mutants.py run --jobs $(JOBS)

@@ -159,7 +159,9 @@ module htd_regs
   logic apb_full_strobe;
   logic apb_error;
   reg_e apb_reg;
+  reg_e apb_reg_q;
   stat_e apb_stat;
+  stat_e apb_stat_q;
   logic [WORD_ADDR_WIDTH-1:0] apb_word;
 
   assign apb_access = apb_psel && apb_penable;
@@ -168,6 +170,17 @@ module htd_regs
   assign apb_full_strobe = &apb_pstrb;
   assign apb_word = apb_paddr[APB_ADDR_WIDTH-1:2];
   assign apb_stat = stat_e'(apb_word[2:0]);
+
+  // The decode is registered in the setup phase, while the address is already
+  // stable, so the access phase only selects and the read path stays short. The
+  // flops have no reset because a setup phase may fall in the last reset cycle
+  // and the access in the first cycle after it.
+  always_ff @(posedge clk) begin
+    if (apb_psel && !apb_penable) begin
+      apb_reg_q  <= apb_reg;
+      apb_stat_q <= apb_stat;
+    end
+  end
 
   always_comb begin
     unique case (apb_word)
@@ -246,17 +259,17 @@ module htd_regs
   logic completion_read;
   logic stat_clear;
 
-  assign push_request = apb_write && (apb_reg == REG_DESC_PUSH) && apb_full_strobe;
+  assign push_request = apb_write && (apb_reg_q == REG_DESC_PUSH) && apb_full_strobe;
   assign push_fire = push_request && !ring_full;
-  assign abort_fire = apb_write && (apb_reg == REG_ABORT) && apb_full_strobe;
-  assign completion_read = apb_read && (apb_reg == REG_COMPLETION);
+  assign abort_fire = apb_write && (apb_reg_q == REG_ABORT) && apb_full_strobe;
+  assign completion_read = apb_read && (apb_reg_q == REG_COMPLETION);
   assign comp_pop_ready = completion_read;
-  assign stat_clear = apb_write && (apb_reg == REG_STAT_CLEAR) && apb_full_strobe && apb_pwdata[0];
+  assign stat_clear = apb_write && (apb_reg_q == REG_STAT_CLEAR) && apb_full_strobe && apb_pwdata[0];
 
   // ERROR RESPONSE
   always_comb begin
     apb_error = 1'b0;
-    unique case (apb_reg)
+    unique case (apb_reg_q)
       REG_NONE: apb_error = 1'b1;
       REG_ID, REG_CONFIG, REG_LEVEL, REG_STAT: apb_error = apb_pwrite;
       REG_COMPLETION: apb_error = apb_pwrite || !comp_pop_valid;
@@ -495,17 +508,17 @@ module htd_regs
       irq_enable_sticky_q <= '0;
       irq_enable_available_q <= 1'b0;
     end else begin
-      if (apb_write && (apb_reg == REG_DESC_K)) begin
+      if (apb_write && (apb_reg_q == REG_DESC_K)) begin
         desc_k_q <= desc_k_merged[K_WIDTH-1:0];
       end
-      if (apb_write && (apb_reg == REG_DESC_F)) begin
+      if (apb_write && (apb_reg_q == REG_DESC_F)) begin
         desc_f1_q <= desc_f_merged[K_WIDTH-1:0];
         desc_f2_q <= desc_f_merged[16+:K_WIDTH];
       end
-      if (apb_write && (apb_reg == REG_DESC_CRC)) begin
+      if (apb_write && (apb_reg_q == REG_DESC_CRC)) begin
         desc_crc_q <= desc_crc_merged[CRC_WIDTH-1:0];
       end
-      if (apb_write && (apb_reg == REG_IRQ_ENABLE)) begin
+      if (apb_write && (apb_reg_q == REG_IRQ_ENABLE)) begin
         irq_enable_sticky_q <= irq_enable_merged[NUM_STICKY-1:0];
         irq_enable_available_q <= irq_enable_merged[8];
       end
@@ -525,7 +538,7 @@ module htd_regs
     sticky_set[STICKY_UNKNOWN_PACKET] = loader_regs_unknown_packet;
     sticky_set[STICKY_ABORT_NO_MATCH] = abort_fire && !abort_match;
     sticky_clear = '0;
-    if (apb_write && (apb_reg == REG_STATUS) && apb_pstrb[0]) begin
+    if (apb_write && (apb_reg_q == REG_STATUS) && apb_pstrb[0]) begin
       sticky_clear = apb_pwdata[NUM_STICKY-1:0];
     end
     sticky_d = (sticky_q & ~sticky_clear) | sticky_set;
@@ -554,7 +567,7 @@ module htd_regs
     end
     irq_enable_sticky_d = irq_enable_sticky_q;
     irq_enable_available_d = irq_enable_available_q;
-    if (apb_write && (apb_reg == REG_IRQ_ENABLE)) begin
+    if (apb_write && (apb_reg_q == REG_IRQ_ENABLE)) begin
       irq_enable_sticky_d = irq_enable_merged[NUM_STICKY-1:0];
       irq_enable_available_d = irq_enable_merged[8];
     end
@@ -608,7 +621,7 @@ module htd_regs
 
   always_comb begin
     read_word = '0;
-    unique case (apb_reg)
+    unique case (apb_reg_q)
       REG_ID: read_word = ID_VALUE;
       REG_CONFIG: begin
         read_word[4:0]   = 5'(NUM_SISO);
@@ -632,7 +645,7 @@ module htd_regs
         read_word[15] = comp_pop_data.crc_pass;
         read_word[17:16] = comp_pop_data.stop;
       end
-      REG_STAT: read_word = stat_q[apb_stat];
+      REG_STAT: read_word = stat_q[apb_stat_q];
       default: read_word = '0;
     endcase
   end

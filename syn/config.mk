@@ -1,0 +1,48 @@
+# BUILD PARAMETERS
+NUM_SISO ?= 16
+WINDOW_LEN ?= 32
+LLR_WIDTH ?= 6
+
+HTD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = htd_turbo_decoder
+export DESIGN_NICKNAME = htd_turbo_decoder
+export FLOW_VARIANT = s$(NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH)
+export WORK_HOME = $(HTD_ROOT)/build/syn
+
+# SOURCES
+# The tiling modules reference the fake macros, so they are read only in this build.
+HTD_FILE_LIST ?= $(HTD_ROOT)/rtl/htd.f
+HTD_RTL_FILES := $(addprefix $(HTD_ROOT)/,$(filter-out +% -%,$(shell sed -e 's://.*$$::' $(HTD_FILE_LIST))))
+HTD_MACRO_FILES := $(addprefix $(HTD_ROOT)/,$(filter-out +% -%,$(shell sed -e 's://.*$$::' $(HTD_ROOT)/syn/macros.f)))
+export VERILOG_FILES = $(HTD_RTL_FILES) $(filter-out $(HTD_RTL_FILES),$(HTD_MACRO_FILES))
+export VERILOG_DEFINES = -DHTD_NUM_SISO=$(NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) -DHTD_LLR_WIDTH=$(LLR_WIDTH) -DHTD_ASAP7_MACROS
+export SDC_FILE = $(HTD_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_MEMORY_MAX_BITS = 4096
+export ADDER_MAP_FILE =
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+HTD_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+    fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+    fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(HTD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HTD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,25 @@
+current_design htd_turbo_decoder
+
+set clk_period 2604
+set io_budget 0.4
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# PORT ENVIRONMENT
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
+# IO BUDGET
+# The logic outside the block may use up to 40% of the period (1042 ps) before every input and
+# after every output. No hold margin is assumed outside, so the minimum delays are zero.
+set io_max [expr {$clk_period * $io_budget}]
+set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
+set_input_delay -min 0 -clock clk [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min 0 -clock clk [all_outputs]
+
+# RESET
+# rst_n is asynchronous to clk and reaches only the asynchronous clears of the reset
+# synchronizer, so paths from it are not timed. The synchronized reset is timed by recovery
+# and removal checks.
+set_false_path -from [get_ports rst_n]

@@ -1,0 +1,2 @@
+rtl/htd_ram_macro_1rw.sv
+rtl/htd_ram_macro_1r1w.sv
