@@ -94,8 +94,10 @@ pnr:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=4 \
 	  NUM_SISO=4 WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) finish
 
+MUTANT_JOBS ?= 6
+
 mutants:
-	python3 dv/mutants/mutants.py run --jobs $(JOBS)
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
 
 perf:
 	$(MAKE) -C dv/model perf BUILD=$(BUILD)/model
