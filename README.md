@@ -104,7 +104,9 @@ make target that measured it.
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024 | at most 0.15 dB | 0.157 dB | `make perf` |
 | Same at K=6144 | at most 0.15 dB | 0.194 dB | `make perf` |
 | Line and branch coverage of the RTL by the top-level list | 90% | 98.6% lines, 98.2% branches, 30 of 30 cover points | `make coverage` |
-| Deliberate one-line test bugs caught | 30, at most two waived | see `dv/mutants/mutants.tsv` and `make mutants` | `make mutants` |
+| Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
+| Synthesis at S=16, slow corner, before placement | 2604 ps | 926,757 cells, 128,419 flops, 143 macros, worst setup slack -21.6 ps, on the APB read path since registered (not re-run since) | `make synth` |
+| Synthesis at S=4, slow corner, before placement | 2604 ps | 341,890 cells, 47,903 flops, 25 macros, worst setup slack +191.5 ps | `make synth NUM_SISO=4` |
 
 The parameter range was run with the full top-level list at the builds (S, W,
 LLR_WIDTH) = (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6),
@@ -131,4 +133,16 @@ at S=8 (`make -C dv/tb test NUM_SISO=...`).
   reservation of another aborted job's tag ends with it, so a second stale
   packet is then placed like any other packet.
 - `make pnr`, the gate-level simulation of the synthesized netlist and timing
-  sign-off at both corners have not been run.
+  sign-off at both corners have not been run. At 341,890 cells the S=4 top is
+  about ten times what the machine can lay out in one block, so the layout has
+  to run unit by unit, and that configuration does not exist yet.
+- The S=16 synthesis was run before the APB address decode was registered and
+  still shows the -21.6 ps miss on that path. The S=4 run after the change
+  meets the period.
+- Slack before placement excludes paths from the reset synchronizer, whose net
+  is not yet buffered. The loader's `llr_tready` and the APB `apb_pready` use
+  the synchronized reset as data (410 endpoints), so they will carry the reset
+  tree's delay after placement.
+- The cell count (926,757 at S=16) is high. The SISO window buffers, alpha
+  stacks and hard-decision buffers are flops below 4,096 bits each, and about
+  27,000 of those flops could move into register-file macros.
