@@ -19,6 +19,9 @@ export TMPDIR ?= /tmp
 all: lint elab test
 
 # LINT
+# The further builds that the README claims, beside the default one.
+LINT_CONFIGS := 4_16_5 8_64_8 16_16_7 4_64_6 8_32_6 16_64_5 4_32_8 16_32_8
+
 lint:
 	verilator --lint-only -Wall $(DEFINES) -f $(RTL_F) --top-module $(TOP)
 	verilator --lint-only -Wall --assert $(DEFINES) -f $(RTL_F) -f $(CHECKERS_F) --top-module $(TOP)
@@ -26,6 +29,14 @@ lint:
 	slang --quiet $(DEFINES) -f $(RTL_F) -f $(CHECKERS_F) --top $(TOP)
 	verilator --lint-only -Wall -DHTD_ASAP7_MACROS $(DEFINES) -f $(RTL_F) -f syn/macros.f \
 	  -f dv/macros/models.f --top-module $(TOP)
+	@set -e; for config in $(LINT_CONFIGS); do \
+	  set -- $$(echo $$config | tr _ ' '); \
+	  echo "lint NUM_SISO=$$1 WINDOW_LEN=$$2 LLR_WIDTH=$$3"; \
+	  verilator --lint-only -Wall --assert -DHTD_NUM_SISO=$$1 -DHTD_WINDOW_LEN=$$2 -DHTD_LLR_WIDTH=$$3 \
+	    -f $(RTL_F) -f $(CHECKERS_F) --top-module $(TOP); \
+	  slang --quiet -DHTD_NUM_SISO=$$1 -DHTD_WINDOW_LEN=$$2 -DHTD_LLR_WIDTH=$$3 \
+	    -f $(RTL_F) -f $(CHECKERS_F) --top $(TOP); \
+	done
 
 # ELABORATION
 elab:
