@@ -53,7 +53,6 @@ module htd_iter_ctrl
     output logic                        ctrl_crc_final_second_pass
 );
 
-  localparam int unsigned WIN_LOG2 = $clog2(WINDOW_LEN);
 
   typedef enum logic [2:0] {
     STATE_IDLE,
@@ -71,7 +70,6 @@ module htd_iter_ctrl
   desc_t next_desc;
   log2p_t next_log2p;
   blk_len_t next_seg_len;
-  blk_len_t next_seg_rem;
   logic next_take;
   logic next_aborted;
   logic next_drop;
@@ -109,7 +107,6 @@ module htd_iter_ctrl
   assign next_desc = regs_slot_desc[next_slot_q];
   assign next_log2p = select_log2p(next_desc.k);
   assign next_seg_len = next_desc.k >> next_log2p;
-  assign next_seg_rem = next_seg_len & blk_len_t'(WINDOW_LEN - 1);
   assign next_aborted = regs_slot_abort[next_slot_q];
 
   always_comb begin
@@ -119,9 +116,6 @@ module htd_iter_ctrl
     next_cfg.log2p = next_log2p;
     next_cfg.seg_len = next_seg_len;
     next_cfg.last_step = step_t'((next_seg_len >> 1) - 1'b1);
-    next_cfg.num_win = win_t'((next_seg_len + blk_len_t'(WINDOW_LEN - 1)) >> WIN_LOG2);
-    next_cfg.last_win_steps = (next_seg_rem == '0) ? (WIN_STEP_WIDTH + 1)'(WIN_STEPS)
-                                                  : (WIN_STEP_WIDTH + 1)'(next_seg_rem >> 1);
     next_cfg.side = next_side_q;
     next_cfg.hd_buf = alloc_buf_q;
   end

@@ -154,15 +154,13 @@ package htd_pkg;
 
   // PER-JOB CONFIGURATION, FIXED AT JOB SETUP
   typedef struct packed {
-    slot_t                   slot;
-    desc_t                   desc;
-    log2p_t                  log2p;
-    blk_len_t                seg_len;         // M = K / P
-    step_t                   last_step;       // L - 1, radix-4 steps per lane minus one
-    win_t                    num_win;         // windows per lane
-    logic [WIN_STEP_WIDTH:0] last_win_steps;  // radix-4 steps in the last window
-    side_t                   side;
-    hd_buf_t                 hd_buf;
+    slot_t    slot;
+    desc_t    desc;
+    log2p_t   log2p;
+    blk_len_t seg_len;    // M = K / P
+    step_t    last_step;  // L - 1, radix-4 steps per lane minus one
+    side_t    side;
+    hd_buf_t  hd_buf;
   } job_cfg_t;
 
   // PER-HALF CONFIGURATION

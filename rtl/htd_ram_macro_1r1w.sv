@@ -15,41 +15,10 @@ module htd_ram_macro_1r1w #(
     output logic [     WIDTH-1:0] read_data
 );
 
-  // MACRO TABLE
-  localparam int unsigned NUM_KINDS = 3;
-  localparam int unsigned KIND_DEPTH[NUM_KINDS] = '{32, 64, 128};
-  localparam int unsigned KIND_WIDTH[NUM_KINDS] = '{46, 64, 64};
-  localparam longint unsigned KIND_SIZE_X[NUM_KINDS] = '{608, 836, 836};  // 10 nm
-  localparam longint unsigned KIND_SIZE_Y[NUM_KINDS] = '{1680, 2800, 3360};
-
-  // Every tile is costed with a 4 um margin on each side, the 2 um placement halo plus room for
-  // pin access and power straps, so that a few large macros win over many small ones of similar area.
-  localparam longint unsigned MARGIN = 400;
-
-  function automatic int unsigned tile_count(int unsigned tile_depth, int unsigned tile_width);
-    return ((DEPTH + tile_depth - 1) / tile_depth) * ((WIDTH + tile_width - 1) / tile_width);
-  endfunction
-
-  function automatic int unsigned best_kind();
-    longint unsigned cost;
-    longint unsigned best_cost;
-    int unsigned best;
-    best = 0;
-    best_cost = '1;
-    for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
-      cost = longint'(tile_count(KIND_DEPTH[kind], KIND_WIDTH[kind])) *
-          (KIND_SIZE_X[kind] + 2 * MARGIN) * (KIND_SIZE_Y[kind] + 2 * MARGIN);
-      if (cost < best_cost) begin
-        best = kind;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = best_kind();
-  localparam int unsigned TILE_DEPTH = KIND_DEPTH[KIND];
-  localparam int unsigned TILE_WIDTH = KIND_WIDTH[KIND];
+  // TILE CHOICE
+  localparam int unsigned KIND = htd_ram_tile_pkg::best_kind(DEPTH, WIDTH, 1'b1);
+  localparam int unsigned TILE_DEPTH = htd_ram_tile_pkg::REGFILE_KIND[KIND].depth;
+  localparam int unsigned TILE_WIDTH = htd_ram_tile_pkg::REGFILE_KIND[KIND].width;
   localparam int unsigned TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
   localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

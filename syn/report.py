@@ -17,6 +17,7 @@ STA_NUMBER = re.compile(
 STA_PATH = re.compile(
     r"^(path \d+|unit \S+) slack (\S+) arrival (\S+) levels (\d+) from (\S+) to (\S+)$")
 STA_NO_PATH = re.compile(r"^unit \S+ none$")
+STA_BLOCK = re.compile(r"^block (\S+) cells (\d+) flops (\d+) macros (\d+)$")
 
 
 class ReportError(Exception):
@@ -59,6 +60,7 @@ def read_sta(path):
         raise ReportError(f"missing report {path}")
     numbers = {}
     paths = []
+    blocks = []
     ended = False
     for line in path.read_text().splitlines():
         if ended:
@@ -77,6 +79,10 @@ def read_sta(path):
             continue
         if STA_NO_PATH.match(line):
             continue
+        match = STA_BLOCK.match(line)
+        if match:
+            blocks.append((match.group(1), *(int(value) for value in match.groups()[1:])))
+            continue
         raise ReportError(f"{path}: cannot parse line: {line}")
     if not ended:
         raise ReportError(f"{path}: report is incomplete")
@@ -89,7 +95,9 @@ def read_sta(path):
         raise ReportError(f"{path}: corner is {numbers['corner']}, not WC")
     if not any(label.startswith("path") for label, *_ in paths):
         raise ReportError(f"{path}: no path lines")
-    return numbers, paths
+    if not blocks:
+        raise ReportError(f"{path}: no block lines")
+    return numbers, paths, blocks
 
 
 def main():
@@ -103,7 +111,7 @@ def main():
     reports = args.work / "reports" / "asap7" / "htd_turbo_decoder" / args.variant
     try:
         cells, types = read_stat(reports / "synth_stat.txt")
-        numbers, paths = read_sta(reports / "htd_sta_wc.rpt")
+        numbers, paths, blocks = read_sta(reports / "htd_sta_wc.rpt")
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
@@ -140,6 +148,9 @@ def main():
     for label, path_slack, arrival, levels, start, end in paths:
         if label.startswith("unit"):
             print(f"  {label.split()[1]:<16}{path_slack:9.1f} {arrival:8.1f} {levels:4d}  {start} -> {end}")
+    print("cells, flops and macros per block:")
+    for name, block_cells, block_flops, block_macros in blocks:
+        print(f"  {name:<40}{block_cells:9d} {block_flops:8d} {block_macros:4d}")
     return 0 if slack >= 0 else 2
 
 

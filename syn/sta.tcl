@@ -16,12 +16,33 @@ set macros 0
 set flops 0
 set latches 0
 set unit_regs [dict create]
+set block_counts [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   set master [[$inst getMaster] getName]
   incr instances
+  set kind cells
   if {[regexp {^fake} $master]} {
-    incr macros
+    set kind macros
   } elseif {[regexp {^(DFF|SDF)} $master]} {
+    set kind flops
+  }
+
+  # Per-block counts, at the top units and one level below
+  set path [split [$inst getName] .]
+  set blocks [list [lindex $path 0]]
+  if {[llength $path] > 2} {
+    lappend blocks [join [lrange $path 0 1] .]
+  }
+  foreach block $blocks {
+    dict incr block_counts "$block cells"
+    if {$kind ne "cells"} {
+      dict incr block_counts "$block $kind"
+    }
+  }
+
+  if {$kind eq "macros"} {
+    incr macros
+  } elseif {$kind eq "flops"} {
     incr flops
   } elseif {[regexp {^(DHL|DLL)} $master]} {
     incr latches
@@ -120,6 +141,23 @@ foreach unit [lsort [dict keys $unit_regs]] {
     report_checks -corner $corner -path_delay max -to $ends -group_path_count 1 \
       -fields {fanout cap slew} -format full >> $paths_file
   }
+}
+
+# BLOCK BREAKDOWN
+set block_names [lsort -unique [lmap key [dict keys $block_counts] {lindex $key 0}]]
+foreach block $block_names {
+  if {[dict get $block_counts "$block cells"] < 100} {
+    continue
+  }
+  set counts {}
+  foreach kind {cells flops macros} {
+    if {[dict exists $block_counts "$block $kind"]} {
+      lappend counts [dict get $block_counts "$block $kind"]
+    } else {
+      lappend counts 0
+    }
+  }
+  puts $out [format "block %s cells %d flops %d macros %d" [string map {" " "_"} $block] {*}$counts]
 }
 puts $out "end"
 close $out

@@ -219,7 +219,7 @@ module htd_cover_points
 
   cp_short_last_window :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ctrl_job_start && (ctrl_job_cfg.last_win_steps < (WIN_STEP_WIDTH + 1)'(WIN_STEPS)));
+      ctrl_job_start && (ctrl_job_cfg.seg_len[$clog2(WINDOW_LEN)-1:0] != '0));
 
   // COVERAGE DATA
   // The testbench deletes its simulation context right after the final blocks, so the counts

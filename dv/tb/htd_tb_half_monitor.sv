@@ -25,8 +25,6 @@ module htd_tb_half_monitor
     input int log2p,
     input int seg_len,
     input int last_step,
-    input int num_win,
-    input int last_win_steps,
     input int side,
     input int hd_buf
   );
@@ -53,8 +51,7 @@ module htd_tb_half_monitor
           int'(ctrl_job_cfg.desc.crc_poly), int'(ctrl_job_cfg.desc.iter_m1),
           int'(ctrl_job_cfg.desc.stop_crc_en), int'(ctrl_job_cfg.desc.stop_agree_en),
           int'(ctrl_job_cfg.desc.scale_off), int'(ctrl_job_cfg.log2p), int'(ctrl_job_cfg.seg_len),
-          int'(ctrl_job_cfg.last_step), int'(ctrl_job_cfg.num_win),
-          int'(ctrl_job_cfg.last_win_steps), int'(ctrl_job_cfg.side), int'(ctrl_job_cfg.hd_buf));
+          int'(ctrl_job_cfg.last_step), int'(ctrl_job_cfg.side), int'(ctrl_job_cfg.hd_buf));
     end
     if (ctrl_half_start || (ctrl_half_cfg != half_cfg_q)) begin
       htd_tb_half_cfg(int'(ctrl_half_start), int'(ctrl_half_cfg.half),

@@ -1013,7 +1013,7 @@ void Env::monitor_write(int row_even, int row_odd, int last) {
   pending_writes_.push_back(std::move(event));
 }
 
-void Env::monitor_job_cfg(const std::array<int, 18>& fields) {
+void Env::monitor_job_cfg(const std::array<int, 16>& fields) {
   CfgEvent event;
   event.job = true;
   event.fields = fields;
@@ -1090,8 +1090,6 @@ void Env::resolve_monitor_job() {
   int log2p = 0;
   while ((1 << log2p) < p) ++log2p;
   const int m = desc.k / p;
-  const int windows = ceil_div(m, kWindowLen);
-  const int last_win_steps = (m - (windows - 1) * kWindowLen) / 2;
   job->log2p_seen = job_cfg_[11];
   std::ostringstream diff;
   auto compare = [&](const char* name, long seen, long expected) {
@@ -1108,8 +1106,6 @@ void Env::resolve_monitor_job() {
   compare("log2p", job_cfg_[11], log2p);
   compare("seg_len", job_cfg_[12], m);
   compare("last_step", job_cfg_[13], m / 2 - 1);
-  compare("num_win", job_cfg_[14], windows);
-  compare("last_win_steps", job_cfg_[15], last_win_steps);
   if (!diff.str().empty()) {
     error("ctrl_job_cfg of job " + std::to_string(job->id) + ":" + diff.str());
   }
@@ -1296,12 +1292,12 @@ void htd_tb_ext_write(int row_even, int row_odd, int last) {
 
 void htd_tb_job_cfg(int start, int slot, int tag, int k, int f1, int f2, int crc_poly,
                     int iter_m1, int stop_crc_en, int stop_agree_en, int scale_off, int log2p,
-                    int seg_len, int last_step, int num_win, int last_win_steps, int side,
+                    int seg_len, int last_step, int side,
                     int hd_buf) {
   if (tb::active_env) {
     tb::active_env->monitor_job_cfg({start, slot, tag, k, f1, f2, crc_poly, iter_m1, stop_crc_en,
-                                     stop_agree_en, scale_off, log2p, seg_len, last_step, num_win,
-                                     last_win_steps, side, hd_buf});
+                                     stop_agree_en, scale_off, log2p, seg_len, last_step, side,
+                                     hd_buf});
   }
 }
 

@@ -282,7 +282,7 @@ class Env {
   void monitor_lane(int lane, int sys_even, int ext_even, int hard_even, int sys_odd, int ext_odd,
                     int hard_odd);
   void monitor_write(int row_even, int row_odd, int last);
-  void monitor_job_cfg(const std::array<int, 18>& fields);
+  void monitor_job_cfg(const std::array<int, 16>& fields);
   void monitor_half_cfg(const std::array<int, 6>& fields);
   bool monitor_enabled() const { return monitor_enabled_; }
   void set_monitor(bool enabled) { monitor_enabled_ = enabled; }
@@ -317,7 +317,7 @@ class Env {
   };
   struct CfgEvent {
     bool job = false;
-    std::array<int, 18> fields{};
+    std::array<int, 16> fields{};
   };
   struct LaneEntry {
     int sys_even, ext_even, hard_even, sys_odd, ext_odd, hard_odd;
@@ -416,7 +416,7 @@ class Env {
   std::vector<LaneEntry> pending_lanes_;
   std::vector<WriteEvent> pending_writes_;
   std::vector<CfgEvent> pending_cfgs_;
-  std::array<int, 18> job_cfg_{};
+  std::array<int, 16> job_cfg_{};
   std::array<int, 6> half_cfg_{};
   uint64_t job_cfg_cycle_ = 0;
   uint64_t half_cfg_cycle_ = 0;

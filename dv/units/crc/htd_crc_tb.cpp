@@ -513,8 +513,6 @@ class Bench {
     top_->job_log2p = g.log2p;
     top_->job_poly = spec.poly;
     top_->job_last_step = g.rows - 1;
-    top_->job_num_win = g.num_win;
-    top_->job_last_win_steps = g.last_win_steps;
     top_->next_setup = 1;
     cycle();
     int setup_cycles = 0;

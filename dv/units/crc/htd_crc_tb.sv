@@ -7,19 +7,17 @@ module htd_crc_tb
     input logic rst_n,
 
     // JOB AND HALF
-    input  logic                    job_start,
-    input  logic                    next_setup,
-    input  logic [     K_WIDTH-1:0] job_k,
-    input  logic [     K_WIDTH-1:0] job_seg_len,
-    input  logic [ LOG2P_WIDTH-1:0] job_log2p,
-    input  logic [   CRC_WIDTH-1:0] job_poly,
-    input  logic [  STEP_WIDTH-1:0] job_last_step,
-    input  logic [   WIN_WIDTH-1:0] job_num_win,
-    input  logic [WIN_STEP_WIDTH:0] job_last_win_steps,
-    input  logic                    half_start,
-    input  logic                    half_interleaved,
-    input  logic                    dp_flush,
-    output logic                    ready,
+    input  logic                   job_start,
+    input  logic                   next_setup,
+    input  logic [    K_WIDTH-1:0] job_k,
+    input  logic [    K_WIDTH-1:0] job_seg_len,
+    input  logic [LOG2P_WIDTH-1:0] job_log2p,
+    input  logic [  CRC_WIDTH-1:0] job_poly,
+    input  logic [ STEP_WIDTH-1:0] job_last_step,
+    input  logic                   half_start,
+    input  logic                   half_interleaved,
+    input  logic                   dp_flush,
+    output logic                   ready,
 
     // SISO OUTPUT
     input  logic                  out_valid,
@@ -66,8 +64,6 @@ module htd_crc_tb
     job_cfg.log2p = job_log2p;
     job_cfg.seg_len = job_seg_len;
     job_cfg.last_step = job_last_step;
-    job_cfg.num_win = job_num_win;
-    job_cfg.last_win_steps = job_last_win_steps;
 
     half_cfg = '0;
     half_cfg.interleaved = half_interleaved;

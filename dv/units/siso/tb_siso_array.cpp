@@ -406,8 +406,6 @@ void Bench::run(const TestCase& test, int& passed, int& failed) {
   while ((1 << log2p) < job.p) ++log2p;
   top_->log2p = log2p;
   top_->last_step = job.steps - 1;
-  top_->num_win = job.num_win;
-  top_->last_win_steps = job.steps - (job.num_win - 1) * WIN_STEPS;
   top_->seg_len = job.seg_len;
   top_->k = job.k;
   top_->scale_off = test.scale_off;

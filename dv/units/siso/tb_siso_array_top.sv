@@ -7,21 +7,19 @@ module tb_siso_array_top
     input logic rst_n,
 
     // JOB AND HALF
-    input logic                           job_start,
-    input log2p_t                         log2p,
-    input step_t                          last_step,
-    input win_t                           num_win,
-    input logic        [WIN_STEP_WIDTH:0] last_win_steps,
-    input blk_len_t                       seg_len,
-    input blk_len_t                       k,
-    input logic                           scale_off,
-    input logic                           half_start,
-    input half_count_t                    half,
-    input logic                           interleaved,
-    input logic                           first_half,
-    input logic                           first_of_code,
-    input logic                           nii_sel,
-    input logic                           flush,
+    input logic        job_start,
+    input log2p_t      log2p,
+    input step_t       last_step,
+    input blk_len_t    seg_len,
+    input blk_len_t    k,
+    input logic        scale_off,
+    input logic        half_start,
+    input half_count_t half,
+    input logic        interleaved,
+    input logic        first_half,
+    input logic        first_of_code,
+    input logic        nii_sel,
+    input logic        flush,
 
     // STEP INPUT
     input logic                                 rd_valid,
@@ -70,8 +68,6 @@ module tb_siso_array_top
     ctrl_job_cfg.log2p = log2p;
     ctrl_job_cfg.seg_len = seg_len;
     ctrl_job_cfg.last_step = last_step;
-    ctrl_job_cfg.num_win = num_win;
-    ctrl_job_cfg.last_win_steps = last_win_steps;
 
     ctrl_half_cfg.half = half;
     ctrl_half_cfg.interleaved = interleaved;
