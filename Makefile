@@ -14,7 +14,8 @@ UNIT_TESTS := $(sort $(dir $(wildcard dv/units/*/Makefile)))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test test-units test-model test-top test-long formal coverage mutants synth pnr perf clean test-params $(UNIT_TARGETS) $(FORMAL_TARGETS) $(PARAM_RUNS)
+.PHONY: all lint elab test test-units test-model test-top test-long formal coverage mutants synth pnr perf clean test-params test-macros $(UNIT_TARGETS) $(FORMAL_TARGETS) $(PARAM_RUNS) \
+  $(MACRO_RUNS)
 
 all: lint elab test
 
@@ -83,6 +84,20 @@ $(PARAM_RUNS):
 	$(MAKE) -C dv/tb test-params NUM_SISO=$(word 1,$(param_values)) \
 	  WINDOW_LEN=$(word 2,$(param_values)) LLR_WIDTH=$(word 3,$(param_values)) \
 	  BUILD=$(BUILD)/tb_s$(word 1,$(param_values))_w$(word 2,$(param_values))_l$(word 3,$(param_values))
+
+# The macro build's RAM wrappers with the behavioural macro models, which synthesis and layout
+# use, at two builds that map the SISO stores to 32-row and 64-row register files.
+MACRO_RUNS := macros/4_32_6 macros/8_64_8
+MACRO_RTL_FLAGS := -DHTD_ASAP7_MACROS -f rtl/htd.f -f syn/macros.f -f dv/macros/models.f
+
+test-macros: $(MACRO_RUNS)
+
+$(MACRO_RUNS):
+	$(eval macro_values := $(subst _, ,$(notdir $@)))
+	$(MAKE) -C dv/tb test-macros NUM_SISO=$(word 1,$(macro_values)) \
+	  WINDOW_LEN=$(word 2,$(macro_values)) LLR_WIDTH=$(word 3,$(macro_values)) \
+	  RTL_FLAGS="$(MACRO_RTL_FLAGS)" \
+	  BUILD=$(BUILD)/tb_macros_s$(word 1,$(macro_values))_w$(word 2,$(macro_values))_l$(word 3,$(macro_values))
 
 test-long:
 	$(MAKE) -C dv/tb test-long BUILD=$(BUILD)/tb_$(CONFIG) NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH)

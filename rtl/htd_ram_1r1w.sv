@@ -3,6 +3,10 @@
 module htd_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    // verilator lint_off UNUSEDPARAM
+    // Only the macro build reads PREFER_MACRO.
+    parameter bit PREFER_MACRO = 1'b0,  // macro build: a register file from 32 rows up
+    // verilator lint_on UNUSEDPARAM
     localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  clk,
@@ -15,9 +19,10 @@ module htd_ram_1r1w #(
     output logic [     WIDTH-1:0] read_data
 );
 
-  // Arrays above the flow's flop limit go to ASAP7 macros in the macro build.
+  // Arrays above the flow's flop limit go to ASAP7 macros in the macro build, and so do smaller
+  // ones that ask for it and fill at least the 32 rows of the smallest register file.
 `ifdef HTD_ASAP7_MACROS
-  localparam bit USE_MACRO = (DEPTH * WIDTH) > 4096;
+  localparam bit USE_MACRO = ((DEPTH * WIDTH) > 4096) || (PREFER_MACRO && (DEPTH >= 32));
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -116,8 +116,9 @@ module htd_siso
 
   // WINDOW BUFFER
   htd_ram_1r1w #(
-      .DEPTH(WIN_DEPTH),
-      .WIDTH(WIN_ENTRY_WIDTH)
+      .DEPTH       (WIN_DEPTH),
+      .WIDTH       (WIN_ENTRY_WIDTH),
+      .PREFER_MACRO(1'b1)
   ) u_win_buf (
       .clk       (clk),
       .write_en  (in_valid),
@@ -181,8 +182,9 @@ module htd_siso
 
   // ALPHA STACK
   htd_ram_1r1w #(
-      .DEPTH(WIN_DEPTH),
-      .WIDTH(METRIC_VEC_WIDTH)
+      .DEPTH       (WIN_DEPTH),
+      .WIDTH       (METRIC_VEC_WIDTH),
+      .PREFER_MACRO(1'b1)
   ) u_alpha_stack (
       .clk       (clk),
       .write_en  (fwd_en_s3),

@@ -45,7 +45,7 @@ TEST ?= smoke
 RUNNER := python3 $(TB_DIR)/run_tests.py --binary $(BINARY) --known $(TB_DIR)/known_failures.txt \
   --timeout $(TIMEOUT)
 
-.PHONY: build test test-long test-params selftest run lint list clean
+.PHONY: build test test-long test-params test-macros selftest run lint list clean
 
 build: $(BINARY)
 
@@ -64,6 +64,9 @@ test-long: $(BINARY)
 
 test-params: $(BINARY)
 	$(RUNNER) $(TB_DIR)/tests_params.txt
+
+test-macros: $(BINARY)
+	$(RUNNER) $(TB_DIR)/tests_macros.txt
 
 # corrupted expectations must fail
 selftest: $(BINARY)
