@@ -148,8 +148,8 @@ input, when any of these holds:
   1056 to 2048 in steps of 32, 2112 to 6144 in steps of 64
 - f1 is even, or f2 is odd
 - f1 or f2 is not below K
-- the tag is reserved because a job with that tag was aborted before its
-  packet started (see Abort)
+- the tag is reserved, because a job with that tag was aborted while queued
+  (see Where requests meet)
 
 The engine does not check that the polynomial is a permutation. A descriptor
 whose polynomial is not a permutation decodes to wrong bits but cannot hang the
@@ -231,8 +231,8 @@ Abort
 A write to ``ABORT`` with a tag acts on the oldest job with that tag that has
 not completed and whose last-half decision has not been made:
 
-- queued: it completes ABORTED in order, and its tag is reserved until a packet
-  with that tag is dropped or a packet of a later job starts loading
+- queued: it completes ABORTED in order, and its tag is reserved (see Where
+  requests meet)
 - loading: the rest of its packet is dropped, it completes ABORTED
 - loaded: it completes ABORTED without decoding, and its side is freed
 - decoding: it stops issuing reads, its in-flight data are discarded, it
@@ -375,6 +375,30 @@ Where requests meet
 - A CRC stop and an agreement stop after the same half: the stop reason is CRC.
 - A packet beat and an abort of the same job in one cycle: the beat is part of
   the loading job, which then completes ABORTED.
+- A reservation and the end of the reservation of another tag in one cycle:
+  both take effect.
+- A reservation and the end of the reservation of the same tag in one cycle:
+  the tag stays reserved.
+- A push in the cycle in which its tag becomes reserved or free: the push sees
+  the reservations as they were at the start of the cycle.
+
+A job aborted while queued has no packet in the engine, but its packet may
+still be on its way. We reserve its tag so that this stale packet cannot load
+into a later job with the same tag. The tag is reserved in the cycle in which
+the loader completes the job ABORTED, so before firmware can read that
+completion, and a push with a reserved tag is rejected. Each reservation ends
+on its own, in one of two ways:
+
+- a packet with its tag matches no waiting job and is dropped, which ends the
+  reservation of that tag only, in the cycle that sets
+  ``STATUS.UNKNOWN_PACKET``
+- a packet of a job submitted after the aborted job starts loading, which ends
+  every reservation, because all of them belong to older jobs
+
+When two queued jobs with different tags are aborted, the drop of one stale
+packet therefore leaves the other tag reserved. Its descriptors are still
+rejected until its own stale packet is dropped or a later job's packet starts
+loading, and a second stale packet is dropped like the first.
 
 Observation points
 ------------------
