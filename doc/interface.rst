@@ -382,8 +382,8 @@ Where requests meet
 - A push in the cycle in which its tag becomes reserved or free: the push sees
   the reservations as they were at the start of the cycle.
 
-A job aborted while queued has no packet in the engine, but its packet may
-still be on its way. We reserve its tag so that this stale packet cannot load
+A job aborted while queued has not started loading, but its packet may still
+be on its way. We reserve its tag so that this stale packet cannot load
 into a later job with the same tag. The tag is reserved in the cycle in which
 the loader completes the job ABORTED, so before firmware can read that
 completion, and a push with a reserved tag is rejected. Each reservation ends
