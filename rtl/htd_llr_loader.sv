@@ -5,6 +5,7 @@ module htd_llr_loader
 (
     input logic clk,
     input logic rst_n,
+    input logic reset_loader_in_service,
 
     // AXI4-STREAM INPUT
     input  logic                     llr_tvalid,
@@ -22,7 +23,9 @@ module htd_llr_loader
     output finish_t                   loader_regs_finish,
     output logic                      loader_regs_reserve_valid,
     output tag_t                      loader_regs_reserve_tag,
-    output logic                      loader_regs_reserve_clear,
+    output logic                      loader_regs_free_valid,
+    output tag_t                      loader_regs_free_tag,
+    output logic                      loader_regs_free_all,
     output logic                      loader_regs_unknown_packet,
 
     // LOADED JOB HAND-OVER
@@ -75,7 +78,7 @@ module htd_llr_loader
 
   // INPUT FIFO
   // Two entries keep llr_tready a function of flops only and still accept
-  // one beat per cycle. The ready is held low during reset.
+  // one beat per cycle. The in-service flag holds the ready low in reset.
   logic fifo_push_ready;
   logic fifo_place_valid;
   logic place_fifo_pop;
@@ -90,7 +93,7 @@ module htd_llr_loader
   ) u_input_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(llr_tvalid && rst_n),
+      .push_valid(llr_tvalid && reset_loader_in_service),
       .push_ready(fifo_push_ready),
       .push_data ({llr_tlast, llr_tuser, llr_tdata}),
       .pop_valid (fifo_place_valid),
@@ -99,7 +102,7 @@ module htd_llr_loader
       .count     (fifo_count)
   );
 
-  assign llr_tready = fifo_push_ready && rst_n;
+  assign llr_tready = fifo_push_ready && reset_loader_in_service;
   assign {fifo_place_last, fifo_head_user, fifo_rows_data} = fifo_head;
 
   // PLACEMENT
@@ -128,7 +131,9 @@ module htd_llr_loader
       .loader_regs_finish        (loader_regs_finish),
       .loader_regs_reserve_valid (loader_regs_reserve_valid),
       .loader_regs_reserve_tag   (loader_regs_reserve_tag),
-      .loader_regs_reserve_clear (loader_regs_reserve_clear),
+      .loader_regs_free_valid    (loader_regs_free_valid),
+      .loader_regs_free_tag      (loader_regs_free_tag),
+      .loader_regs_free_all      (loader_regs_free_all),
       .loader_regs_unknown_packet(loader_regs_unknown_packet),
       .loader_ctrl_job_valid     (loader_ctrl_job_valid),
       .loader_ctrl_job_slot      (loader_ctrl_job_slot),

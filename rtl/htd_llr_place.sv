@@ -4,8 +4,7 @@ module htd_llr_place
   import htd_pkg::*;
 #(
     localparam int unsigned PLANE_WIDTH = 2,
-    localparam int unsigned NUM_SIDES = 2,
-    localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH
+    localparam int unsigned NUM_SIDES   = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,7 +25,9 @@ module htd_llr_place
     output finish_t                   loader_regs_finish,
     output logic                      loader_regs_reserve_valid,
     output tag_t                      loader_regs_reserve_tag,
-    output logic                      loader_regs_reserve_clear,
+    output logic                      loader_regs_free_valid,
+    output tag_t                      loader_regs_free_tag,
+    output logic                      loader_regs_free_all,
     output logic                      loader_regs_unknown_packet,
 
     // LOADED JOB HAND-OVER
@@ -81,7 +82,6 @@ module htd_llr_place
   slot_t [NUM_SIDES-1:0] side_slot_q;
   logic loaded_q;  // side state follows the last row writes by a cycle
   side_t loaded_side_q;
-  logic [NUM_TAGS-1:0] reserved_q;
 
   // EXPECTED JOB
   slot_t expected_slot;
@@ -131,7 +131,8 @@ module htd_llr_place
   logic finish_valid;
   job_status_e finish_status;
   logic reserve_valid;
-  logic reserve_clear;
+  logic free_valid;
+  logic free_all;
   logic unknown_packet;
   logic load_start;
   logic load_step;
@@ -148,7 +149,8 @@ module htd_llr_place
     finish_valid = 1'b0;
     finish_status = STATUS_INPUT_ERROR;
     reserve_valid = 1'b0;
-    reserve_clear = 1'b0;
+    free_valid = 1'b0;
+    free_all = 1'b0;
     unknown_packet = 1'b0;
     load_start = 1'b0;
     load_step = 1'b0;
@@ -217,8 +219,9 @@ module htd_llr_place
         unknown_packet = 1'b1;
       end else if (fifo_place_valid && expected_live && side_free) begin
         if (tag_expected) begin
+          // Every tag reserved so far belongs to an older job.
           place_fifo_pop = 1'b1;
-          reserve_clear  = 1'b1;
+          free_all = 1'b1;
           if (fifo_place_last) begin
             advance = 1'b1;
             finish_valid = 1'b1;
@@ -233,7 +236,7 @@ module htd_llr_place
         end else begin
           place_fifo_pop = 1'b1;
           unknown_packet = 1'b1;
-          reserve_clear  = reserved_q[fifo_place_tag];
+          free_valid = 1'b1;  // no effect on a tag that is not reserved
           if (!fifo_place_last) begin
             state_d = PLACE_DROP;
           end
@@ -252,19 +255,6 @@ module htd_llr_place
       if (advance) begin
         expected_q <= expected_q + 1'b1;
       end
-    end
-  end
-
-  // RESERVED TAGS
-  // The ring only has a global clear, so the clear is sent for a dropped
-  // packet only when its tag was reserved here, and for every load start.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserved_q <= '0;
-    end else if (reserve_clear) begin
-      reserved_q <= '0;
-    end else if (reserve_valid) begin
-      reserved_q[expected_desc.tag] <= 1'b1;
     end
   end
 
@@ -327,7 +317,9 @@ module htd_llr_place
   assign loader_regs_finish.stop = STOP_NONE;
   assign loader_regs_reserve_valid = reserve_valid;
   assign loader_regs_reserve_tag = expected_desc.tag;
-  assign loader_regs_reserve_clear = reserve_clear;
+  assign loader_regs_free_valid = free_valid;
+  assign loader_regs_free_tag = fifo_place_tag;
+  assign loader_regs_free_all = free_all;
   assign loader_regs_unknown_packet = unknown_packet;
 
   assign loader_ctrl_job_valid = (side_state_q[handover_side_q] == SIDE_LOADED);

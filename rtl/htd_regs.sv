@@ -5,6 +5,7 @@ module htd_regs
 (
     input logic clk,
     input logic rst_n,
+    input logic reset_regs_in_service,
 
     // APB4 SLAVE
     input  logic                        apb_psel,
@@ -39,7 +40,9 @@ module htd_regs
     // LOADER EVENTS
     input logic loader_regs_reserve_valid,
     input tag_t loader_regs_reserve_tag,
-    input logic loader_regs_reserve_clear,
+    input logic loader_regs_free_valid,
+    input tag_t loader_regs_free_tag,
+    input logic loader_regs_free_all,
     input logic loader_regs_unknown_packet,
 
     // STATISTICS
@@ -264,7 +267,8 @@ module htd_regs
   assign abort_fire = apb_write && (apb_reg_q == REG_ABORT) && apb_full_strobe;
   assign completion_read = apb_read && (apb_reg_q == REG_COMPLETION);
   assign comp_pop_ready = completion_read;
-  assign stat_clear = apb_write && (apb_reg_q == REG_STAT_CLEAR) && apb_full_strobe && apb_pwdata[0];
+  assign stat_clear = apb_write && (apb_reg_q == REG_STAT_CLEAR) && apb_full_strobe
+      && apb_pwdata[0];
 
   // ERROR RESPONSE
   always_comb begin
@@ -456,15 +460,27 @@ module htd_regs
   end
 
   // RESERVED TAGS
-  // A reservation wins over a clear in the same cycle because it is the newer event.
+  // Each tag is freed on its own. A reservation wins over a free of the same
+  // tag in one cycle because it is the newer event.
+  logic [NUM_TAGS-1:0] reserve_set;
+  logic [NUM_TAGS-1:0] reserve_free;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      reserve_set[t] = loader_regs_reserve_valid && (loader_regs_reserve_tag == tag_t'(t));
+      reserve_free[t] = loader_regs_free_all
+          || (loader_regs_free_valid && (loader_regs_free_tag == tag_t'(t)));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserved_q <= '0;
     end else begin
       for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-        if (loader_regs_reserve_valid && (loader_regs_reserve_tag == tag_t'(t))) begin
+        if (reserve_set[t]) begin
           reserved_q[t] <= 1'b1;
-        end else if (loader_regs_reserve_clear) begin
+        end else if (reserve_free[t]) begin
           reserved_q[t] <= 1'b0;
         end
       end
@@ -651,8 +667,9 @@ module htd_regs
   end
 
   // APB RESPONSE
-  // Ready follows the synchronized reset, so the first cycle after its release serves an access.
-  assign apb_pready = rst_n;
+  // The in-service flag rises with the release of the internal reset, so the
+  // first cycle after the release serves an access.
+  assign apb_pready = reset_regs_in_service;
   assign apb_pslverr = apb_access && apb_error;
   assign apb_prdata = (apb_read && !apb_error) ? read_word : '0;
   assign irq = irq_q;

@@ -35,7 +35,13 @@ module htd_turbo_decoder
     output logic irq
 );
 
+  // RESET
+  localparam int unsigned PORT_APB = 0;
+  localparam int unsigned PORT_LLR = 1;
+  localparam int unsigned NUM_PORTS = 2;
+
   logic rst_n_sync;
+  logic [NUM_PORTS-1:0] reset_in_service;
 
   // JOB RING
   desc_t [QUEUE_DEPTH-1:0] regs_slot_desc;
@@ -57,7 +63,9 @@ module htd_turbo_decoder
   logic ctrl_regs_half_done;
   logic loader_regs_reserve_valid;
   tag_t loader_regs_reserve_tag;
-  logic loader_regs_reserve_clear;
+  logic loader_regs_free_valid;
+  tag_t loader_regs_free_tag;
+  logic loader_regs_free_all;
   logic loader_regs_unknown_packet;
 
   // LOADER HAND-OVER
@@ -121,16 +129,20 @@ module htd_turbo_decoder
   logic [NUM_HD_BUFS-1:0] crc_out_pass;
 
   // RESET
-  htd_reset_sync u_reset_sync (
+  htd_reset_sync #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_reset_sync (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_n_sync(rst_n_sync)
+      .rst_n_sync(rst_n_sync),
+      .in_service(reset_in_service)
   );
 
   // REGISTERS AND JOB RING
   htd_regs u_regs (
       .clk                       (clk),
       .rst_n                     (rst_n_sync),
+      .reset_regs_in_service     (reset_in_service[PORT_APB]),
       .apb_psel                  (apb_psel),
       .apb_penable               (apb_penable),
       .apb_pwrite                (apb_pwrite),
@@ -157,7 +169,9 @@ module htd_turbo_decoder
       .ctrl_regs_decide_slot     (ctrl_regs_decide_slot),
       .loader_regs_reserve_valid (loader_regs_reserve_valid),
       .loader_regs_reserve_tag   (loader_regs_reserve_tag),
-      .loader_regs_reserve_clear (loader_regs_reserve_clear),
+      .loader_regs_free_valid    (loader_regs_free_valid),
+      .loader_regs_free_tag      (loader_regs_free_tag),
+      .loader_regs_free_all      (loader_regs_free_all),
       .loader_regs_unknown_packet(loader_regs_unknown_packet),
       .siso_regs_busy            (siso_busy),
       .ctrl_regs_half_done       (ctrl_regs_half_done)
@@ -167,6 +181,7 @@ module htd_turbo_decoder
   htd_llr_loader u_llr_loader (
       .clk                       (clk),
       .rst_n                     (rst_n_sync),
+      .reset_loader_in_service   (reset_in_service[PORT_LLR]),
       .llr_tvalid                (llr_tvalid),
       .llr_tready                (llr_tready),
       .llr_tdata                 (llr_tdata),
@@ -180,7 +195,9 @@ module htd_turbo_decoder
       .loader_regs_finish        (loader_regs_finish),
       .loader_regs_reserve_valid (loader_regs_reserve_valid),
       .loader_regs_reserve_tag   (loader_regs_reserve_tag),
-      .loader_regs_reserve_clear (loader_regs_reserve_clear),
+      .loader_regs_free_valid    (loader_regs_free_valid),
+      .loader_regs_free_tag      (loader_regs_free_tag),
+      .loader_regs_free_all      (loader_regs_free_all),
       .loader_regs_unknown_packet(loader_regs_unknown_packet),
       .loader_ctrl_job_valid     (loader_ctrl_job_valid),
       .loader_ctrl_job_slot      (loader_ctrl_job_slot),

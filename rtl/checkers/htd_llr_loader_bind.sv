@@ -1,6 +1,7 @@
 bind htd_llr_loader htd_llr_loader_checker u_llr_loader_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
+    .reset_loader_in_service   (reset_loader_in_service),
     .llr_tvalid                (llr_tvalid),
     .llr_tready                (llr_tready),
     .llr_tdata                 (llr_tdata),
@@ -14,7 +15,9 @@ bind htd_llr_loader htd_llr_loader_checker u_llr_loader_checker (
     .loader_regs_finish        (loader_regs_finish),
     .loader_regs_reserve_valid (loader_regs_reserve_valid),
     .loader_regs_reserve_tag   (loader_regs_reserve_tag),
-    .loader_regs_reserve_clear (loader_regs_reserve_clear),
+    .loader_regs_free_valid    (loader_regs_free_valid),
+    .loader_regs_free_tag      (loader_regs_free_tag),
+    .loader_regs_free_all      (loader_regs_free_all),
     .loader_regs_unknown_packet(loader_regs_unknown_packet),
     .loader_ctrl_job_valid     (loader_ctrl_job_valid),
     .loader_ctrl_job_slot      (loader_ctrl_job_slot),

@@ -13,6 +13,7 @@ module htd_llr_loader_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic reset_loader_in_service,
 
     // AXI4-STREAM INPUT
     input logic                     llr_tvalid,
@@ -30,7 +31,9 @@ module htd_llr_loader_checker
     input finish_t                   loader_regs_finish,
     input logic                      loader_regs_reserve_valid,
     input tag_t                      loader_regs_reserve_tag,
-    input logic                      loader_regs_reserve_clear,
+    input logic                      loader_regs_free_valid,
+    input tag_t                      loader_regs_free_tag,
+    input logic                      loader_regs_free_all,
     input logic                      loader_regs_unknown_packet,
 
     // LOADED JOB HAND-OVER
@@ -86,6 +89,17 @@ module htd_llr_loader_checker
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !llr_tready);
 
+  a_not_in_service_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !reset_loader_in_service);
+
+  // The port takes a beat in the first cycle after the release of the reset.
+  a_in_service_after_reset :
+  assert property (@(posedge clk) rst_n |-> reset_loader_in_service);
+
+  a_ready_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr_tready == (fifo_count != FIFO_COUNT_WIDTH'(FIFO_DEPTH)));
+
   a_input_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     (llr_tvalid && !llr_tready) |=>
@@ -136,9 +150,17 @@ module htd_llr_loader_checker
       && (loader_regs_finish.status == STATUS_ABORTED)
       && (loader_regs_reserve_tag == regs_slot_desc[expected_slot].tag));
 
-  a_reserve_or_clear :
+  a_reserve_or_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(loader_regs_reserve_valid && loader_regs_reserve_clear));
+    !(loader_regs_reserve_valid && (loader_regs_free_valid || loader_regs_free_all)));
+
+  a_free_on_dropped_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_regs_free_valid |-> loader_regs_unknown_packet && !loader_regs_free_all);
+
+  a_free_all_on_placed_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_regs_free_all |-> place_fifo_pop && !loader_regs_unknown_packet);
 
   a_expected_within_ring :
   assert property (@(posedge clk) disable iff (!rst_n)

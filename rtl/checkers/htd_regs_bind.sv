@@ -1,6 +1,7 @@
 bind htd_regs htd_regs_checker u_regs_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
+    .reset_regs_in_service     (reset_regs_in_service),
     .apb_psel                  (apb_psel),
     .apb_penable               (apb_penable),
     .apb_pwrite                (apb_pwrite),
@@ -27,7 +28,9 @@ bind htd_regs htd_regs_checker u_regs_checker (
     .ctrl_regs_decide_slot     (ctrl_regs_decide_slot),
     .loader_regs_reserve_valid (loader_regs_reserve_valid),
     .loader_regs_reserve_tag   (loader_regs_reserve_tag),
-    .loader_regs_reserve_clear (loader_regs_reserve_clear),
+    .loader_regs_free_valid    (loader_regs_free_valid),
+    .loader_regs_free_tag      (loader_regs_free_tag),
+    .loader_regs_free_all      (loader_regs_free_all),
     .loader_regs_unknown_packet(loader_regs_unknown_packet),
     .siso_regs_busy            (siso_regs_busy),
     .ctrl_regs_half_done       (ctrl_regs_half_done),

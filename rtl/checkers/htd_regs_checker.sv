@@ -7,6 +7,7 @@ module htd_regs_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic reset_regs_in_service,
 
     // APB4 SLAVE
     input logic                        apb_psel,
@@ -41,7 +42,9 @@ module htd_regs_checker
     // LOADER EVENTS
     input logic loader_regs_reserve_valid,
     input tag_t loader_regs_reserve_tag,
-    input logic loader_regs_reserve_clear,
+    input logic loader_regs_free_valid,
+    input tag_t loader_regs_free_tag,
+    input logic loader_regs_free_all,
     input logic loader_regs_unknown_packet,
 
     // STATISTICS
@@ -120,6 +123,13 @@ module htd_regs_checker
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apb_pready && !irq);
+
+  a_not_in_service_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !reset_regs_in_service);
+
+  // An access in the first cycle after the release of the reset is served.
+  a_in_service_after_reset :
+  assert property (@(posedge clk) rst_n |-> reset_regs_in_service);
 
   // RING INVARIANTS
   a_ring_level :
@@ -273,7 +283,8 @@ module htd_regs_checker
   // Ports kept for a uniform checker interface.
   logic unused_inputs;
   assign unused_inputs = ^{apb_pprot, regs_slot_desc, loader_regs_reserve_valid,
-                           loader_regs_reserve_tag, loader_regs_reserve_clear,
+                           loader_regs_reserve_tag, loader_regs_free_valid,
+                           loader_regs_free_tag, loader_regs_free_all,
                            loader_regs_unknown_packet, siso_regs_busy, ctrl_regs_half_done,
                            loader_regs_finish, ctrl_regs_finish, output_regs_finish};
   // verilator lint_on UNUSEDSIGNAL

@@ -13,6 +13,7 @@ OBJ := $(BUILD)/s$(NUM_SISO)_l$(LLR_WIDTH)
 RTL := \
   $(ROOT)/rtl/htd_pkg.sv \
   $(ROOT)/rtl/htd_fifo.sv \
+  $(ROOT)/rtl/htd_reset_sync.sv \
   $(ROOT)/rtl/htd_ram_1rw.sv \
   $(ROOT)/rtl/htd_llr_walker.sv \
   $(ROOT)/rtl/htd_llr_place.sv \

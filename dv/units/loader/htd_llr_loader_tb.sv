@@ -1,10 +1,11 @@
-// Unit testbench top of the LLR loader with flat ports for the C++ harness.
+// Unit testbench top of the LLR loader and its reset synchronizer, with flat ports for the C++ harness.
 
 module htd_llr_loader_tb
   import htd_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_n_sync,
 
     // BUILD CONSTANTS
     output logic [7:0] cfg_num_siso,
@@ -32,7 +33,9 @@ module htd_llr_loader_tb
     output logic        [            1:0] finish_stop,
     output logic                          reserve_valid,
     output tag_t                          reserve_tag,
-    output logic                          reserve_clear,
+    output logic                          free_valid,
+    output tag_t                          free_tag,
+    output logic                          free_all,
     output logic                          unknown_packet,
 
     // HAND-OVER
@@ -85,9 +88,20 @@ module htd_llr_loader_tb
     agu_issue.step = issue_step;
   end
 
+  // RESET
+  logic in_service;
+
+  htd_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_n_sync(rst_n_sync),
+      .in_service(in_service)
+  );
+
   htd_llr_loader u_dut (
       .clk                       (clk),
-      .rst_n                     (rst_n),
+      .rst_n                     (rst_n_sync),
+      .reset_loader_in_service   (in_service),
       .llr_tvalid                (llr_tvalid),
       .llr_tready                (llr_tready),
       .llr_tdata                 (llr_tdata),
@@ -101,7 +115,9 @@ module htd_llr_loader_tb
       .loader_regs_finish        (loader_regs_finish),
       .loader_regs_reserve_valid (reserve_valid),
       .loader_regs_reserve_tag   (reserve_tag),
-      .loader_regs_reserve_clear (reserve_clear),
+      .loader_regs_free_valid    (free_valid),
+      .loader_regs_free_tag      (free_tag),
+      .loader_regs_free_all      (free_all),
       .loader_regs_unknown_packet(unknown_packet),
       .loader_ctrl_job_valid     (job_valid),
       .loader_ctrl_job_slot      (job_slot),

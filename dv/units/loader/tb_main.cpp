@@ -1,6 +1,7 @@
 // Unit testbench of htd_llr_loader: ring view, stream driver and decode-side reader.
 
 #include <array>
+#include <bitset>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -19,6 +20,8 @@ namespace {
 constexpr int kSlots = 16;
 constexpr int kBeatLlrs = 32;
 constexpr int kTailLlrs = 12;
+constexpr int kTags = 256;
+constexpr int kSyncEdges = 2;
 
 enum Status { kOk = 0, kRejected = 1, kInputError = 2, kAborted = 3 };
 
@@ -192,11 +195,13 @@ class Bench {
   // RING
   bool RingFull() const { return ((ring_tail_ - ring_head_) & 31) == kSlots; }
 
+  // A push with a reserved tag is rejected, as the register file does.
   void Push(Job* job) {
     if (RingFull()) {
       Fail("test pushes into a full ring");
       return;
     }
+    if (reserved_[static_cast<size_t>(job->tag)]) job->rejected = true;
     int slot = ring_tail_ & (kSlots - 1);
     job->slot = slot;
     ring_job_[slot] = job;
@@ -222,13 +227,21 @@ class Bench {
   }
 
   // RESET
+  // Returns once the internal reset is released, which must happen on the
+  // second edge after rst_n rises.
   void Reset(int cycles) {
     top_->rst_n = 0;
     for (int i = 0; i < cycles; ++i) Cycle();
     top_->rst_n = 1;
+    for (int edge = 0; edge < kSyncEdges; ++edge) {
+      if (top_->rst_n_sync) Fail("internal reset released after %d edges", edge);
+      Cycle();
+    }
+    if (!top_->rst_n_sync) Fail("internal reset not released after %d edges", kSyncEdges);
   }
 
   void ResetRing() {
+    reserved_.reset();
     ring_head_ = 0;
     ring_tail_ = 0;
     for (int i = 0; i < kSlots; ++i) {
@@ -254,9 +267,10 @@ class Bench {
   // OBSERVED EVENTS
   std::vector<std::pair<int, int>> finishes_;  // slot, status
   std::vector<int> reserves_;
+  std::vector<int> frees_;
+  int free_alls_ = 0;
   std::vector<std::pair<int, int>> handovers_;  // job id, side
   int unknowns_ = 0;
-  int clears_ = 0;
   uint64_t accepted_ = 0;
   std::vector<uint64_t> accept_cycles_;
   std::vector<std::function<bool()>> triggers_;  // removed once they return true
@@ -422,7 +436,7 @@ class Bench {
 
   void Sample() {
     // Reset behaviour
-    if (!top_->rst_n) {
+    if (!top_->rst_n_sync) {
       if (top_->llr_tready) Fail("llr_tready high in reset");
       return;
     }
@@ -445,8 +459,15 @@ class Bench {
       finished_now_.push_back(slot);
     }
     if (top_->reserve_valid) reserves_.push_back(top_->reserve_tag);
-    if (top_->reserve_clear) ++clears_;
+    if (top_->free_valid) frees_.push_back(top_->free_tag);
+    if (top_->free_all) ++free_alls_;
     if (top_->unknown_packet) ++unknowns_;
+
+    // Reserved tags as the register file keeps them. A reservation wins over
+    // a free of the same tag in one cycle.
+    if (top_->free_all) reserved_.reset();
+    if (top_->free_valid) reserved_.reset(top_->free_tag);
+    if (top_->reserve_valid) reserved_.set(top_->reserve_tag);
 
     // Hand-over
     if (top_->job_valid && top_->job_ready) {
@@ -524,6 +545,7 @@ class Bench {
   std::vector<std::unique_ptr<Job>> jobs_;
 
   // Ring model
+  std::bitset<kTags> reserved_;
   std::array<Job*, kSlots> ring_job_{};
   std::array<int, kSlots> ring_tag_{};
   std::array<int, kSlots> ring_k_{};
@@ -559,7 +581,7 @@ namespace {
 // EXPECTATIONS
 void ExpectEvents(Bench& bench, const std::vector<std::pair<const Job*, int>>& finishes,
                   const std::vector<const Job*>& handovers, const std::vector<int>& reserves,
-                  int unknowns, int clears) {
+                  int unknowns, const std::vector<int>& frees, int free_alls) {
   if (bench.finishes_.size() != finishes.size()) {
     bench.Fail("%zu finishes, expected %zu", bench.finishes_.size(), finishes.size());
   } else {
@@ -588,8 +610,15 @@ void ExpectEvents(Bench& bench, const std::vector<std::pair<const Job*, int>>& f
   if (bench.unknowns_ != unknowns) {
     bench.Fail("%d unknown-packet pulses, expected %d", bench.unknowns_, unknowns);
   }
-  if (bench.clears_ != clears) {
-    bench.Fail("%d reservation clears, expected %d", bench.clears_, clears);
+  if (bench.frees_ != frees) {
+    std::string got;
+    std::string want;
+    for (int tag : bench.frees_) got += " " + std::to_string(tag);
+    for (int tag : frees) want += " " + std::to_string(tag);
+    bench.Fail("tags freed:%s, expected:%s", got.c_str(), want.c_str());
+  }
+  if (bench.free_alls_ != free_alls) {
+    bench.Fail("%d frees of every tag, expected %d", bench.free_alls_, free_alls);
   }
 }
 
@@ -632,7 +661,7 @@ void SizesAndGaps(Bench& bench) {
   }
   PushWhenFree(bench, jobs);
   bench.Drain();
-  ExpectEvents(bench, {}, expect, {}, 0, static_cast<int>(jobs.size()));
+  ExpectEvents(bench, {}, expect, {}, 0, {}, static_cast<int>(jobs.size()));
 }
 
 void Throughput(Bench& bench) {
@@ -648,7 +677,7 @@ void Throughput(Bench& bench) {
   }
   bench.halves_ = {{true, false}};
   bench.Drain();
-  ExpectEvents(bench, {}, expect, {}, 0, static_cast<int>(jobs.size()));
+  ExpectEvents(bench, {}, expect, {}, 0, {}, static_cast<int>(jobs.size()));
 
   // A packet may wait at its first beat for a free side, and must then flow
   // at one beat per cycle. The first three need no wait at all when a
@@ -689,7 +718,7 @@ void Flush(Bench& bench) {
     bench.Send(bench.Packet(job));
   }
   bench.Drain();
-  ExpectEvents(bench, {}, expect, {}, 0, 6);
+  ExpectEvents(bench, {}, expect, {}, 0, {}, 6);
 }
 
 enum class Cut { kEarlyLast, kMissingLast, kMissingLastThenSop, kTagChange, kSopInside, kOneBeat };
@@ -733,7 +762,7 @@ void Framing(Bench& bench, Cut cut) {
   bench.Send(beats);
   bench.Send(bench.Packet(good));
   bench.Drain();
-  ExpectEvents(bench, {{bad, kInputError}}, {good}, {}, 0, 2);
+  ExpectEvents(bench, {{bad, kInputError}}, {good}, {}, 0, {}, 2);
 }
 
 void UnknownTag(Bench& bench) {
@@ -745,7 +774,7 @@ void UnknownTag(Bench& bench) {
   bench.Send({bench.JunkBeat(0x21, false, false), bench.JunkBeat(0x77, false, true)});
   bench.Send(bench.Packet(job));
   bench.Drain();
-  ExpectEvents(bench, {}, {job}, {}, 3, 1);
+  ExpectEvents(bench, {}, {job}, {}, 3, {0x99}, 1);
 }
 
 void LaterJob(Bench& bench) {
@@ -757,7 +786,7 @@ void LaterJob(Bench& bench) {
   bench.Send(bench.Packet(c));
   bench.Send(bench.Packet(d));
   bench.Drain();
-  ExpectEvents(bench, {{a, kInputError}, {b, kInputError}}, {c, d}, {}, 0, 2);
+  ExpectEvents(bench, {{a, kInputError}, {b, kInputError}}, {c, d}, {}, 0, {}, 2);
 }
 
 void SkipRejected(Bench& bench) {
@@ -770,7 +799,7 @@ void SkipRejected(Bench& bench) {
   bench.Send(bench.Packet(r2));
   bench.Send(bench.Packet(b));
   bench.Drain();
-  ExpectEvents(bench, {}, {a, b}, {}, 1, 2);
+  ExpectEvents(bench, {}, {a, b}, {}, 1, {r2->tag}, 2);
 }
 
 void HeldBeforeDescriptor(Bench& bench) {
@@ -780,10 +809,10 @@ void HeldBeforeDescriptor(Bench& bench) {
   bench.Expect(!bench.Ready(), "stream not held without a descriptor");
   bench.Expect(bench.accepted_ < static_cast<uint64_t>(bench.PacketBeats(job)),
                "packet consumed without a descriptor");
-  ExpectEvents(bench, {}, {}, {}, 0, 0);
+  ExpectEvents(bench, {}, {}, {}, 0, {}, 0);
   bench.Push(job);
   bench.Drain();
-  ExpectEvents(bench, {}, {job}, {}, 0, 1);
+  ExpectEvents(bench, {}, {job}, {}, 0, {}, 1);
 }
 
 void SidesBusy(Bench& bench) {
@@ -798,10 +827,10 @@ void SidesBusy(Bench& bench) {
   bench.RunUntil([&] { return bench.JobValid(); }, 10000);
   for (int i = 0; i < 3000; ++i) bench.Cycle();
   bench.Expect(bench.Pending() > 0 && !bench.Ready(), "third packet not held while both sides are loaded");
-  ExpectEvents(bench, {}, {}, {}, 0, 2);
+  ExpectEvents(bench, {}, {}, {}, 0, {}, 2);
   bench.take_blocked_ = false;
   bench.Drain();
-  ExpectEvents(bench, {}, expect, {}, 0, 3);
+  ExpectEvents(bench, {}, expect, {}, 0, {}, 3);
 }
 
 void AbortQueued(Bench& bench) {
@@ -813,7 +842,7 @@ void AbortQueued(Bench& bench) {
   bench.Send(bench.Packet(a));
   bench.Send(bench.Packet(b));
   bench.Drain();
-  ExpectEvents(bench, {{a, kAborted}}, {b}, {a->tag}, 1, 2);
+  ExpectEvents(bench, {{a, kAborted}}, {b}, {a->tag}, 1, {a->tag}, 1);
 }
 
 void AbortLater(Bench& bench) {
@@ -824,7 +853,7 @@ void AbortLater(Bench& bench) {
   bench.Abort(b);
   for (Job* job : {a, b, c}) bench.Send(bench.Packet(job));
   bench.Drain();
-  ExpectEvents(bench, {{b, kAborted}}, {a, c}, {b->tag}, 1, 3);
+  ExpectEvents(bench, {{b, kAborted}}, {a, c}, {b->tag}, 1, {b->tag}, 2);
 }
 
 void AbortLaterEarlyPacket(Bench& bench) {
@@ -836,7 +865,90 @@ void AbortLaterEarlyPacket(Bench& bench) {
   bench.Send(bench.Packet(b));
   bench.Send(bench.Packet(a));
   bench.Drain();
-  ExpectEvents(bench, {{b, kAborted}}, {a}, {b->tag}, 1, 1);
+  ExpectEvents(bench, {{b, kAborted}}, {a}, {b->tag}, 1, {b->tag}, 1);
+}
+
+// Two queued jobs with different tags are aborted and their tags are pushed
+// again. A reservation ends only with its own stale packet or with the packet
+// of a later job, so a push with the other tag is still rejected and no stale
+// packet loads into a new job.
+enum class Stale { kInOrder, kReversed, kFirstOnly, kNone };
+
+void TwoTagsAborted(Bench& bench, Stale stale) {
+  Job* a = bench.NewJob(0xe1, bench.RandomK());
+  Job* b = bench.NewJob(0xe2, bench.RandomK());
+  Job* c = bench.NewJob(0xe3, bench.RandomK());
+  bench.gap_percent_ = 20;
+  for (Job* job : {a, b, c}) bench.Push(job);
+  bench.Abort(a);
+  bench.Abort(b);
+
+  bool reversed = stale == Stale::kReversed;
+  Job* first = reversed ? b : a;
+  Job* second = reversed ? a : b;
+  Job* first_early = bench.NewJob(first->tag, bench.RandomK());
+  Job* second_early = bench.NewJob(second->tag, bench.RandomK());
+  Job* second_between = bench.NewJob(second->tag, bench.RandomK());
+  Job* first_new = bench.NewJob(first->tag, bench.RandomK());
+  Job* second_new = bench.NewJob(second->tag, bench.RandomK());
+
+  // Both tags reserved
+  Trigger(
+      bench, [&bench] { return bench.reserves_.size() == 2; },
+      [&bench, first_early, second_early] {
+        bench.Push(first_early);
+        bench.Push(second_early);
+      });
+
+  // Stale packets in their own order, then the packets of the later jobs
+  std::vector<const Job*> stale_jobs;
+  if (stale == Stale::kInOrder || stale == Stale::kReversed || stale == Stale::kFirstOnly) {
+    stale_jobs.push_back(first);
+  }
+  if (stale == Stale::kInOrder || stale == Stale::kReversed) stale_jobs.push_back(second);
+  for (const Job* job : stale_jobs) bench.Send(bench.Packet(job));
+  bench.Send(bench.Packet(c));
+  bench.Send(bench.Packet(first_new));
+  bench.Send(bench.Packet(second_new));
+
+  if (stale == Stale::kNone) {
+    Trigger(
+        bench, [&bench] { return bench.free_alls_ == 1; },
+        [&bench, first_new, second_new] {
+          bench.Push(first_new);
+          bench.Push(second_new);
+        });
+  } else {
+    int first_tag = first->tag;
+    Trigger(
+        bench, [&bench, first_tag] { return !bench.frees_.empty() && bench.frees_[0] == first_tag; },
+        [&bench, first_new, second_between] {
+          bench.Push(first_new);
+          bench.Push(second_between);
+        });
+    if (stale == Stale::kFirstOnly) {
+      Trigger(
+          bench, [&bench] { return bench.free_alls_ == 1; },
+          [&bench, second_new] { bench.Push(second_new); });
+    } else {
+      int second_tag = second->tag;
+      Trigger(
+          bench, [&bench, second_tag] { return bench.frees_.size() == 2 && bench.frees_[1] == second_tag; },
+          [&bench, second_new] { bench.Push(second_new); });
+    }
+  }
+
+  bench.Drain();
+  std::vector<int> frees;
+  for (const Job* job : stale_jobs) frees.push_back(job->tag);
+  ExpectEvents(bench, {{a, kAborted}, {b, kAborted}}, {c, first_new, second_new}, {a->tag, b->tag},
+               static_cast<int>(stale_jobs.size()), frees, 3);
+  bench.Expect(first_early->slot >= 0 && first_early->rejected, "first tag accepted while reserved");
+  bench.Expect(second_early->slot >= 0 && second_early->rejected, "second tag accepted while reserved");
+  bench.Expect(stale == Stale::kNone || (second_between->slot >= 0 && second_between->rejected),
+               "second tag accepted after the first stale packet was dropped");
+  bench.Expect(first_new->slot >= 0 && !first_new->rejected, "first tag not accepted once free");
+  bench.Expect(second_new->slot >= 0 && !second_new->rejected, "second tag not accepted once free");
 }
 
 void AbortLoading(Bench& bench) {
@@ -849,7 +961,7 @@ void AbortLoading(Bench& bench) {
   uint64_t at = static_cast<uint64_t>(bench.Random(4, bench.PacketBeats(a) - 3));
   Trigger(bench, [&bench, at] { return bench.accepted_ >= at; }, [&bench, a] { bench.Abort(a); });
   bench.Drain();
-  ExpectEvents(bench, {{a, kAborted}}, {b}, {}, 0, 2);
+  ExpectEvents(bench, {{a, kAborted}}, {b}, {}, 0, {}, 2);
   bench.Expect(bench.handovers_.size() == 1 && bench.handovers_[0].second == 0,
                "job after an aborted load not on the freed side");
 }
@@ -883,7 +995,7 @@ void AbortAfterLoaded(Bench& bench) {
   for (int i = 0; i < 50; ++i) bench.Cycle();
   bench.take_blocked_ = false;
   bench.Drain();
-  ExpectEvents(bench, {}, {a}, {}, 0, 1);
+  ExpectEvents(bench, {}, {a}, {}, 0, {}, 1);
 }
 
 void ResetMidPacket(Bench& bench) {
@@ -897,13 +1009,14 @@ void ResetMidPacket(Bench& bench) {
   bench.handovers_.clear();
   bench.reserves_.clear();
   bench.unknowns_ = 0;
-  bench.clears_ = 0;
+  bench.frees_.clear();
+  bench.free_alls_ = 0;
   bench.ResetRing();
   Job* b = bench.NewJob(0xb2, bench.RandomK());
   bench.Push(b);
   bench.Send(bench.Packet(b));
   bench.Drain();
-  ExpectEvents(bench, {}, {b}, {}, static_cast<int>(remaining), 1);
+  ExpectEvents(bench, {}, {b}, {}, static_cast<int>(remaining), {}, 1);
 }
 
 void FirstCycleAfterReset(Bench& bench) {
@@ -914,7 +1027,7 @@ void FirstCycleAfterReset(Bench& bench) {
   bench.Cycle();
   bench.Expect(bench.accepted_ == 1, "beat in the first cycle after reset not accepted");
   bench.Drain();
-  ExpectEvents(bench, {}, {a}, {}, 0, 1);
+  ExpectEvents(bench, {}, {a}, {}, 0, {}, 1);
 }
 
 void RandomErrors(Bench& bench) {
@@ -955,7 +1068,7 @@ void RandomErrors(Bench& bench) {
   }
   PushWhenFree(bench, jobs);
   bench.Drain();
-  ExpectEvents(bench, finishes, handovers, {}, 0, static_cast<int>(jobs.size()));
+  ExpectEvents(bench, finishes, handovers, {}, 0, {}, static_cast<int>(jobs.size()));
 }
 
 struct Test {
@@ -990,6 +1103,10 @@ int main(int argc, char** argv) {
       {"abort_queued", AbortQueued},
       {"abort_later_job", AbortLater},
       {"abort_later_job_early_packet", AbortLaterEarlyPacket},
+      {"two_tags_aborted_stale_in_order", [](Bench& b) { TwoTagsAborted(b, Stale::kInOrder); }},
+      {"two_tags_aborted_stale_reversed", [](Bench& b) { TwoTagsAborted(b, Stale::kReversed); }},
+      {"two_tags_aborted_one_stale", [](Bench& b) { TwoTagsAborted(b, Stale::kFirstOnly); }},
+      {"two_tags_aborted_no_stale", [](Bench& b) { TwoTagsAborted(b, Stale::kNone); }},
       {"abort_loading", AbortLoading},
       {"abort_loading_tail_2", [](Bench& b) { AbortLoadingTail(b, -2); }},
       {"abort_loading_tail_1", [](Bench& b) { AbortLoadingTail(b, -1); }},

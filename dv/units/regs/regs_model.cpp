@@ -277,8 +277,10 @@ void RegsModel::step(const CycleIn &in) {
   }
   if (push) ring_.push_back(pushed);
 
-  // Reserved tags, a reservation in the cycle of a clear survives it
-  if (in.reserve_clear) reserved_.reset();
+  // Reserved tags, each freed on its own. A reservation in the cycle of a
+  // free of the same tag survives it.
+  if (in.free_all) reserved_.reset();
+  if (in.free_valid) reserved_.reset(in.free_tag & 0xFF);
   if (in.reserve_valid) reserved_.set(in.reserve_tag & 0xFF);
 
   // Register writes

@@ -62,7 +62,9 @@ struct CycleIn {
   unsigned decide_slot = 0;
   bool reserve_valid = false;
   unsigned reserve_tag = 0;
-  bool reserve_clear = false;
+  bool free_valid = false;
+  unsigned free_tag = 0;
+  bool free_all = false;
   bool unknown_packet = false;
   bool siso_busy = false;
   bool half_done = false;

@@ -82,6 +82,7 @@ struct EnvRates {
   double decide = 0.0;
   double reserve = 0.0;
   double clear = 0.0;
+  double free = 0.0;
   double unknown = 0.0;
   double busy = 0.0;
   double half = 0.0;
@@ -137,10 +138,12 @@ class Bench {
 
   // RESET
   // The APB inputs of the last reset cycle can hold a setup phase, so that
-  // the access phase falls in the first cycle after the release.
+  // the access phase falls in the first cycle after the release. The
+  // in-service flag follows the internal reset, as the synchronizer sets it.
   void hold_reset(unsigned cycles, const ApbIn &last = ApbIn()) {
     dut_->clk = 0;
     dut_->rst_n = 0;
+    dut_->reset_regs_in_service = 0;
     idle_inputs();
     dut_->eval();
     model_.reset();
@@ -157,6 +160,7 @@ class Bench {
     }
     dut_->clk = 0;
     dut_->rst_n = 1;
+    dut_->reset_regs_in_service = 1;
     dut_->eval();
   }
 
@@ -282,7 +286,9 @@ class Bench {
     dut_->ctrl_regs_decide_slot = in.decide_slot;
     dut_->loader_regs_reserve_valid = in.reserve_valid;
     dut_->loader_regs_reserve_tag = in.reserve_tag;
-    dut_->loader_regs_reserve_clear = in.reserve_clear;
+    dut_->loader_regs_free_valid = in.free_valid;
+    dut_->loader_regs_free_tag = in.free_tag;
+    dut_->loader_regs_free_all = in.free_all;
     dut_->loader_regs_unknown_packet = in.unknown_packet;
     dut_->siso_regs_busy = in.siso_busy;
     dut_->ctrl_regs_half_done = in.half_done;
@@ -353,7 +359,11 @@ class Bench {
       in.reserve_valid = true;
       in.reserve_tag = random(16);
     }
-    in.reserve_clear = in.reserve_clear || chance(env_.clear);
+    if (!in.free_valid && chance(env_.free)) {
+      in.free_valid = true;
+      in.free_tag = random(16);
+    }
+    in.free_all = in.free_all || chance(env_.clear);
     in.unknown_packet = in.unknown_packet || chance(env_.unknown);
     in.siso_busy = in.siso_busy || chance(env_.busy);
     in.half_done = in.half_done || chance(env_.half);
@@ -836,8 +846,8 @@ void test_reserved_tags(Bench &b) {
   b.push_tag(0xFF);
   expect_rejections(b, {true, false, true});
 
-  // Clear and reserve in one cycle, the reservation stays
-  b.next().reserve_clear = true;
+  // Free of every tag and a reservation in one cycle, the reservation stays
+  b.next().free_all = true;
   b.next().reserve_valid = true;
   b.next().reserve_tag = 0x01;
   b.idle(1);
@@ -847,7 +857,7 @@ void test_reserved_tags(Bench &b) {
   expect_rejections(b, {false, true, false});
 
   // A reservation in the push cycle is not seen by that push
-  b.next().reserve_clear = true;
+  b.next().free_all = true;
   b.idle(1);
   ApbIn apb;
   apb.psel = true;
@@ -863,7 +873,7 @@ void test_reserved_tags(Bench &b) {
   b.push_tag(0x77);
   expect_rejections(b, {false, true});
 
-  // Reserved tags survive until the clear
+  // Reserved tags survive until they are freed
   for (unsigned tag = 0; tag < 256; tag += 17) {
     b.next().reserve_valid = true;
     b.next().reserve_tag = tag;
@@ -876,6 +886,104 @@ void test_reserved_tags(Bench &b) {
     rejected.push_back(tag % 17 == 0 || tag == 0x77);
   }
   expect_rejections(b, rejected);
+}
+
+// Reservations of two aborted jobs end one by one, and a free meets a
+// reservation of another tag or of the same tag in one cycle.
+void test_reserved_tags_apart(Bench &b) {
+  unsigned f1, f2;
+  legal_params(512, f1, f2);
+  b.write(OFF_DESC_K, 512);
+  b.write(OFF_DESC_F, (f2 << 16) | f1);
+  const unsigned first = 0xE1;
+  const unsigned second = 0xE2;
+  b.next().reserve_valid = true;
+  b.next().reserve_tag = first;
+  b.idle(1);
+  b.next().reserve_valid = true;
+  b.next().reserve_tag = second;
+  b.idle(1);
+  b.push_tag(first);
+  b.push_tag(second);
+  expect_rejections(b, {true, true});
+
+  // The stale packet of the first job is dropped, the second tag stays reserved
+  b.next().free_valid = true;
+  b.next().free_tag = first;
+  b.idle(1);
+  b.push_tag(second);
+  b.push_tag(first);
+  b.push_tag(second);
+  expect_rejections(b, {true, false, true});
+
+  // A free of a tag that is not reserved changes nothing
+  b.next().free_valid = true;
+  b.next().free_tag = 0x33;
+  b.idle(1);
+  b.push_tag(second);
+  expect_rejections(b, {true});
+
+  // The second stale packet is dropped
+  b.next().free_valid = true;
+  b.next().free_tag = second;
+  b.idle(1);
+  b.push_tag(second);
+  b.push_tag(first);
+  expect_rejections(b, {false, false});
+
+  // A free and a reservation of different tags in one cycle both take effect
+  b.next().reserve_valid = true;
+  b.next().reserve_tag = first;
+  b.idle(1);
+  b.next().free_valid = true;
+  b.next().free_tag = first;
+  b.next().reserve_valid = true;
+  b.next().reserve_tag = second;
+  b.idle(1);
+  b.push_tag(first);
+  b.push_tag(second);
+  expect_rejections(b, {false, true});
+
+  // A free and a reservation of the same tag in one cycle leave it reserved
+  b.next().free_valid = true;
+  b.next().free_tag = second;
+  b.next().reserve_valid = true;
+  b.next().reserve_tag = second;
+  b.idle(1);
+  b.push_tag(second);
+  expect_rejections(b, {true});
+
+  // A push in the cycle of the free still sees the tag reserved
+  ApbIn apb;
+  apb.psel = true;
+  apb.pwrite = true;
+  apb.paddr = OFF_DESC_PUSH;
+  apb.pwdata = second;
+  apb.pstrb = 0xF;
+  b.cycle(apb);
+  apb.penable = true;
+  b.next().free_valid = true;
+  b.next().free_tag = second;
+  b.cycle(apb);
+  b.push_tag(second);
+  expect_rejections(b, {true, false});
+
+  // A later job's packet frees every tag
+  for (unsigned tag : {first, second, 0x00u, 0xFFu}) {
+    b.next().reserve_valid = true;
+    b.next().reserve_tag = tag;
+    b.idle(1);
+  }
+  b.next().free_valid = true;
+  b.next().free_tag = 0x00;
+  b.idle(1);
+  b.push_tag(0x00);
+  b.push_tag(first);
+  expect_rejections(b, {false, true});
+  b.next().free_all = true;
+  b.idle(1);
+  for (unsigned tag : {first, second, 0x00u, 0xFFu}) b.push_tag(tag);
+  expect_rejections(b, {false, false, false, false});
 }
 
 void test_statistics(Bench &b) {
@@ -918,6 +1026,7 @@ void test_reset_mid_traffic(Bench &b) {
     b.env().finish = 0.2;
     b.env().decide = 0.05;
     b.env().reserve = 0.02;
+    b.env().free = 0.02;
     b.env().clear = 0.01;
     b.env().busy = 0.5;
     for (unsigned i = 0; i < 40 + b.random(40); ++i) {
@@ -946,7 +1055,8 @@ void test_random(Bench &b) {
   b.env().finish = 0.15;
   b.env().decide = 0.05;
   b.env().reserve = 0.01;
-  b.env().clear = 0.01;
+  b.env().free = 0.01;
+  b.env().clear = 0.005;
   b.env().unknown = 0.005;
   b.env().busy = 0.5;
   b.env().half = 0.1;
@@ -999,6 +1109,7 @@ int main(int argc, char **argv) {
       {"full_fifo", test_full_fifo},
       {"abort", test_abort},
       {"reserved_tags", test_reserved_tags},
+      {"reserved_tags_apart", test_reserved_tags_apart},
       {"statistics", test_statistics},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"random_1", test_random},
