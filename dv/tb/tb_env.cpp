@@ -20,6 +20,15 @@ Env* active_env = nullptr;
 constexpr int kPollInterval = 6;
 constexpr int kMaxErrorsPrinted = 25;
 
+// The clear and the read of a statistic land within this many cycles of the APB access.
+constexpr uint64_t kStatEdge = 2;
+
+uint64_t overlap(uint64_t first, uint64_t last, uint64_t low, uint64_t high) {
+  const uint64_t from = std::max(first, low);
+  const uint64_t to = std::min(last, high);
+  return to >= from ? to - from + 1 : 0;
+}
+
 int sign_extend(int value, int width) {
   const int mask = (1 << width) - 1;
   value &= mask;
@@ -238,10 +247,14 @@ void Env::step() {
 #if VM_TRACE
   if (trace_) static_cast<VerilatedFstC*>(trace_)->dump(context_->time());
 #endif
-  if (!reset_low_ && reset_release_edges_ < 2) ++reset_release_edges_;
+  if (!reset_low_ && reset_release_edges_ < 2) {
+    ++reset_release_edges_;
+    if (reset_release_edges_ == 2) busy_window_start_ = cycle_;
+  }
 
   process_monitor_events();
   update_agents();
+  if (!busy_reads_.empty()) evaluate_busy_reads(false);
   drive_inputs();
   dut_->eval();
 
@@ -282,6 +295,10 @@ void Env::run_until(const std::function<bool()>& done, uint64_t max_cycles, cons
 }
 
 void Env::assert_reset() {
+  evaluate_busy_reads(true);
+  siso_runs_.clear();
+  siso_run_open_ = false;
+  siso_issues_pending_ = 0;
   reset_low_ = true;
   reset_release_edges_ = 0;
   dut_->rst_n = 0;
@@ -468,6 +485,7 @@ void Env::apb_update() {
     }
     apb_state_ = ApbState::Idle;
     apb_gap_ = apb_max_gap_ > 0 ? random_int(0, apb_max_gap_) : 0;
+    observe_statistics(finished, result);
     if (finished.done) finished.done(result);
   }
   if (apb_state_ == ApbState::Idle) {
@@ -972,6 +990,7 @@ void Env::drain(uint64_t max_cycles) {
 void Env::finish() {
   drain();
   run(64);
+  evaluate_busy_reads(true);
   if (!unmatched_packets_.empty()) {
     error(std::to_string(unmatched_packets_.size()) +
           " hard packets received for no OK completion, first tag " +
@@ -1275,6 +1294,147 @@ void Env::apply_write(const WriteEvent& event) {
   }
 }
 
+// SISO BUSY
+
+// The forward recursion takes one step per cycle as the inputs arrive, and the backward recursion
+// of a window starts once the window is complete, so the busy cycles of a half form one run that
+// starts at or after its first SISO input and ends at or before its last SISO output. The run is at
+// least as long as the steps of the half plus the steps of its last window, whose backward pass
+// follows the last forward step. How much longer depends on the SISO pipeline, which the
+// specification leaves open, so the testbench bounds the count rather than predicting it.
+void Env::monitor_siso_step(bool issue, bool input, bool input_last, bool output,
+                            bool output_last, bool output_win_end, bool flush) {
+  if (in_reset()) return;
+  if (flush) {
+    if (siso_run_open_) {
+      siso_runs_.back().last = cycle_;
+      siso_runs_.back().least = 0;
+      siso_runs_.back().closed = true;
+      siso_run_open_ = false;
+    }
+    siso_issues_pending_ = 0;
+    return;
+  }
+  if (issue) ++siso_issues_pending_;
+  if (input) {
+    if (siso_issues_pending_ == 0) {
+      error("SISO input step without an issued step");
+    } else {
+      --siso_issues_pending_;
+    }
+    if (!siso_run_open_) {
+      SisoRun run;
+      run.first = cycle_;
+      siso_runs_.push_back(run);
+      siso_run_open_ = true;
+      siso_run_inputs_ = 0;
+      siso_run_outputs_ = 0;
+      siso_window_outputs_ = 0;
+      siso_run_inputs_done_ = false;
+    }
+    ++siso_run_inputs_;
+    if (input_last) siso_run_inputs_done_ = true;
+  }
+  if (output) {
+    if (!siso_run_open_) {
+      error("SISO output step outside a half");
+      return;
+    }
+    ++siso_run_outputs_;
+    ++siso_window_outputs_;
+    if (output_last) {
+      SisoRun& run = siso_runs_.back();
+      if (!siso_run_inputs_done_ || siso_run_outputs_ != siso_run_inputs_) {
+        error("SISO half ended after " + std::to_string(siso_run_outputs_) + " outputs for " +
+              std::to_string(siso_run_inputs_) + " input steps" +
+              (siso_run_inputs_done_ ? "" : " and no last input"));
+      }
+      run.last = cycle_;
+      run.least = siso_run_inputs_ + siso_window_outputs_;
+      run.closed = true;
+      siso_run_open_ = false;
+      if (siso_issues_pending_ != 0) error("steps issued during the last output of a half");
+    } else if (output_win_end) {
+      siso_window_outputs_ = 0;
+    }
+  }
+}
+
+void Env::observe_statistics(const ApbOp& op, const ApbResult& result) {
+  if (result.error) return;
+  if (op.write && op.address == REG_STAT_CLEAR && (op.strobe & 0xF) == 0xF && (op.data & 1)) {
+    busy_window_start_ = result.cycle;
+  }
+  if (!op.write && op.address == REG_STAT_SISO_BUSY) {
+    BusyRead read;
+    read.start = busy_window_start_;
+    read.end = result.cycle - 2;
+    read.counter = result.data;
+    busy_reads_.push_back(read);
+  }
+  // runs that no window can reach any more
+  uint64_t oldest = busy_window_start_;
+  for (const auto& read : busy_reads_) oldest = std::min(oldest, read.start);
+  size_t stale = 0;
+  while (stale + 1 < siso_runs_.size() && siso_runs_[stale].closed &&
+         siso_runs_[stale].last + kStatEdge < oldest) {
+    ++stale;
+  }
+  if (stale > 0) siso_runs_.erase(siso_runs_.begin(), siso_runs_.begin() + stale);
+}
+
+BusyFigure Env::busy_bounds(uint64_t start, uint64_t end) const {
+  BusyFigure figure;
+  figure.window_start = start;
+  figure.window_end = end;
+  const uint64_t outer_low = start > kStatEdge ? start - kStatEdge : 0;
+  const uint64_t outer_high = end + kStatEdge;
+  const uint64_t inner_low = start + kStatEdge;
+  const uint64_t inner_high = end > kStatEdge ? end - kStatEdge : 0;
+  for (const auto& run : siso_runs_) {
+    const uint64_t last = run.closed ? run.last : std::max(run.first, outer_high);
+    figure.upper += overlap(run.first, last, outer_low, outer_high);
+    if (!run.closed) continue;
+    const uint64_t length = run.last - run.first + 1;
+    const uint64_t slack = length > run.least ? length - run.least : 0;
+    const uint64_t inside = overlap(run.first, run.last, inner_low, inner_high);
+    if (inside > slack) figure.lower += inside - slack;
+    if (run.least > 0 && run.first >= inner_low && run.last <= inner_high) ++figure.whole_halves;
+  }
+  return figure;
+}
+
+void Env::evaluate_busy_reads(bool force) {
+  size_t done = 0;
+  for (const auto& read : busy_reads_) {
+    const bool settled =
+        cycle_ > read.end + kStatEdge + 1 &&
+        (!siso_run_open_ || siso_runs_.back().first > read.end + kStatEdge);
+    if (!settled && !force) break;
+    BusyFigure figure = busy_bounds(read.start, read.end);
+    figure.valid = true;
+    figure.counter = read.counter;
+    busy_figure_ = figure;
+    ++done;
+    const std::string bounds = std::to_string(figure.lower) + " to " +
+                               std::to_string(figure.upper) + " over cycles " +
+                               std::to_string(read.start) + " to " + std::to_string(read.end);
+    if (read.counter < figure.lower || read.counter > figure.upper) {
+      error("STAT_SISO_BUSY reads " + std::to_string(read.counter) +
+            ", the testbench counts " + bounds);
+    } else {
+      note("STAT_SISO_BUSY " + std::to_string(read.counter) + " within the testbench count " +
+           bounds + " (" + std::to_string(figure.whole_halves) + " whole halves)");
+    }
+  }
+  busy_reads_.erase(busy_reads_.begin(), busy_reads_.begin() + done);
+}
+
+const BusyFigure& Env::last_busy_figure() {
+  evaluate_busy_reads(true);
+  return busy_figure_;
+}
+
 }  // namespace tb
 
 // DPI ENTRY POINTS
@@ -1305,5 +1465,14 @@ void htd_tb_half_cfg(int start, int half, int interleaved, int first_half, int f
                      int nii_sel) {
   if (tb::active_env) {
     tb::active_env->monitor_half_cfg({start, half, interleaved, first_half, first_of_code, nii_sel});
+  }
+}
+
+void htd_tb_siso_step(int issue_valid, int input_valid, int input_last, int output_valid,
+                      int output_last, int output_win_end, int flush) {
+  if (tb::active_env) {
+    tb::active_env->monitor_siso_step(issue_valid != 0, input_valid != 0, input_last != 0,
+                                      output_valid != 0, output_last != 0, output_win_end != 0,
+                                      flush != 0);
   }
 }

@@ -176,6 +176,25 @@ struct JobOptions {
   int junk_padding = 1;   // random values in ignored LLR fields
 };
 
+// SISO BUSY
+struct SisoRun {
+  uint64_t first = 0;  // first SISO input of a half
+  uint64_t last = 0;   // last SISO output, or the flush
+  uint64_t least = 0;  // steps of the half plus those of its last window
+  bool closed = false;
+};
+
+struct BusyFigure {
+  bool valid = false;
+  uint64_t window_start = 0;  // cycles the counter covered, nominal
+  uint64_t window_end = 0;
+  uint64_t lower = 0;  // testbench bounds on the busy cycles in the window
+  uint64_t upper = 0;
+  int whole_halves = 0;
+  uint32_t counter = 0;  // STAT_SISO_BUSY as read
+  uint64_t cycles() const { return window_end + 1 - window_start; }
+};
+
 class TestFailure : public std::runtime_error {
  public:
   using std::runtime_error::runtime_error;
@@ -284,6 +303,8 @@ class Env {
   void monitor_write(int row_even, int row_odd, int last);
   void monitor_job_cfg(const std::array<int, 16>& fields);
   void monitor_half_cfg(const std::array<int, 6>& fields);
+  void monitor_siso_step(bool issue, bool input, bool input_last, bool output, bool output_last,
+                         bool output_win_end, bool flush);
   bool monitor_enabled() const { return monitor_enabled_; }
   void set_monitor(bool enabled) { monitor_enabled_ = enabled; }
   JobPtr decoding_job() const { return monitor_job_; }
@@ -291,6 +312,7 @@ class Env {
   const std::vector<uint64_t>& half_start_cycles() const { return half_start_cycles_; }
   int decoding_half_writes() const { return monitor_half_writes_; }
   uint64_t monitor_writes() const { return monitor_writes_total_; }
+  const BusyFigure& last_busy_figure();  // of the latest STAT_SISO_BUSY read
 
   // statistics
   uint32_t stat_jobs[4] = {0, 0, 0, 0};
@@ -343,6 +365,9 @@ class Env {
   void resolve_monitor_job();
   void check_job_output(JobData& job, const HardPacket& packet);
   void clear_after_reset();
+  void observe_statistics(const ApbOp& op, const ApbResult& result);
+  void evaluate_busy_reads(bool force);
+  BusyFigure busy_bounds(uint64_t start, uint64_t end) const;
 
   VerilatedContext* context_ = nullptr;
   Vhtd_turbo_decoder* dut_ = nullptr;
@@ -430,6 +455,23 @@ class Env {
   std::vector<uint8_t> monitor_seen_;
   uint64_t monitor_writes_total_ = 0;
   int monitor_error_budget_ = 20;
+
+  // SISO busy
+  struct BusyRead {
+    uint64_t start = 0;
+    uint64_t end = 0;
+    uint32_t counter = 0;
+  };
+  std::vector<SisoRun> siso_runs_;
+  bool siso_run_open_ = false;
+  uint64_t siso_run_inputs_ = 0;
+  uint64_t siso_issues_pending_ = 0;
+  uint64_t siso_run_outputs_ = 0;
+  uint64_t siso_window_outputs_ = 0;
+  bool siso_run_inputs_done_ = false;
+  uint64_t busy_window_start_ = 0;
+  std::vector<BusyRead> busy_reads_;
+  BusyFigure busy_figure_;
 
   // debug
   bool verbose_ = false;
