@@ -537,4 +537,107 @@ HTD_TEST(tag_reuse_after_abort, 200000) {
   env.finish();
 }
 
+namespace {
+
+struct AbortedPair {
+  JobPtr first;
+  JobPtr second;
+};
+
+// Both jobs are aborted while queued, so both tags are reserved.
+AbortedPair abort_two(Env& env, int first_tag, int second_tag, bool second_pushed_first = false) {
+  AbortedPair pair{small_job(env, first_tag), small_job(env, second_tag)};
+  env.push(second_pushed_first ? pair.second : pair.first);
+  env.push(second_pushed_first ? pair.first : pair.second);
+  expect_abort(pair.first, false);
+  expect_abort(pair.second, false);
+  env.abort(first_tag);
+  env.abort(second_tag);
+  return pair;
+}
+
+void send_stale(Env& env, const JobPtr& aborted, const char* what) {
+  env.send_beats(env.build_packet(*aborted, true));
+  env.run_until([&] { return env.input_idle(); }, 50000, what);
+  env.run(20);
+  check_sticky(env, STATUS_UNKNOWN_PACKET, true, what);
+}
+
+// Stale packets ahead of the new ones, the second tag still reserved when the first is reused.
+void stale_then_new(Env& env, int first_tag, int second_tag, int filler_tag,
+                    bool second_pushed_first) {
+  const AbortedPair pair = abort_two(env, first_tag, second_tag, second_pushed_first);
+  JobPtr filler = small_job(env, filler_tag);
+  env.push(filler);
+  send_stale(env, pair.first, "UNKNOWN_PACKET after the first stale packet");
+
+  JobPtr first_new = small_job(env, first_tag);
+  env.push(first_new);
+  JobPtr refused = env.make_rejected(small_job(env, second_tag)->desc);
+  env.push(refused);
+  env.send_packet(filler);
+  env.send_packet(first_new);
+  env.run_until([&] { return first_new->packet_done; }, 50000, "packet of the reused first tag");
+
+  JobPtr holder = small_job(env, filler_tag + 1);
+  env.push(holder);
+  send_stale(env, pair.second, "UNKNOWN_PACKET after the second stale packet");
+  JobPtr second_new = small_job(env, second_tag);
+  env.push(second_new);
+  env.send_packet(holder);
+  env.send_packet(second_new);
+}
+
+}  // namespace
+
+HTD_TEST(tag_reuse_two_aborts, 300000) {
+  begin(env);
+
+  // both stale packets first
+  {
+    const AbortedPair pair = abort_two(env, 20, 21);
+    JobPtr filler = small_job(env, 22);
+    env.push(filler);
+    env.send_beats(env.build_packet(*pair.first, true));
+    send_stale(env, pair.second, "UNKNOWN_PACKET after both stale packets");
+    JobPtr first_new = small_job(env, 20);
+    JobPtr second_new = small_job(env, 21);
+    env.push(first_new);
+    env.push(second_new);
+    env.send_packet(filler);
+    env.send_packet(first_new);
+    env.send_packet(second_new);
+    good_jobs(env, 2, 23);
+    env.finish();
+  }
+
+  // stale first, new first, stale second, new second, in both tag orders
+  stale_then_new(env, 30, 31, 32, false);
+  good_jobs(env, 2, 34);
+  env.finish();
+  stale_then_new(env, 41, 40, 42, true);
+  good_jobs(env, 2, 44);
+  env.finish();
+
+  // a later job's packet ends both reservations, so the new packets may come first
+  {
+    const AbortedPair pair = abort_two(env, 50, 51);
+    JobPtr later = small_job(env, 52);
+    env.submit(later);
+    env.run_until([&] { return later->packet_done; }, 50000, "packet of the later job");
+    JobPtr first_new = small_job(env, 50);
+    JobPtr second_new = small_job(env, 51);
+    env.submit(first_new);
+    env.submit(second_new);
+    env.run_until([&] { return second_new->packet_done; }, 50000, "new packets");
+    JobPtr holder = small_job(env, 53);
+    env.push(holder);
+    env.send_beats(env.build_packet(*pair.first, true));
+    send_stale(env, pair.second, "UNKNOWN_PACKET after stale packets behind the new ones");
+    env.send_packet(holder);
+    good_jobs(env, 2, 54);
+    env.finish();
+  }
+}
+
 }  // namespace tb
