@@ -25,9 +25,39 @@ it. These checks apply to every test:
 - the ports are quiet during reset, and an output beat is held stable while
   ``hard_tready`` is low
 - every job completes and ``LEVEL`` reads zero at the end
+- every ``STAT_SISO_BUSY`` read lies within the testbench's own count of SISO
+  busy cycles over the same window (see below)
 
 A test runs with ``+seed=1`` unless the list gives a seed. The list is
 ``dv/tb/tests.txt``.
+
+SISO busy count
+~~~~~~~~~~~~~~~
+
+A monitor bound to ``htd_perm_net`` reports the issued steps (``agu_issue``),
+the SISO inputs (``perm_siso_rd``) and outputs (``siso_out``) and
+``ctrl_dp_flush``. Every input must follow an issued step, and every half must
+end with as many outputs as inputs.
+
+The forward recursion takes one step per cycle as its inputs arrive, and the
+backward recursion of a window starts once the window is complete, so the busy
+cycles of a half form one run. The run starts at or after the half's first
+SISO input and ends at or before its last SISO output. It holds at least the
+half's steps plus the steps of its last window, whose backward pass can only
+follow the last forward step. The specification does not fix the SISO
+pipeline, so the testbench bounds the count instead of predicting it:
+
+- the lower bound adds, per half, the run's minimum length less the cycles of
+  the half outside the window
+- the upper bound adds the cycles from the first input to the last output of
+  each half that fall inside the window
+
+A window starts at reset release or at a ``STAT_CLEAR`` write and ends at the
+``STAT_SISO_BUSY`` read. Its edges are taken two cycles wide to each side,
+because the cycle in which the clear and the read act is not specified to the
+cycle. A flushed half counts only towards the upper bound. At K=6144 in the
+default build (``uc1_throughput``) the two bounds are 7 cycles apart per half,
+which is the tolerance of the check.
 
 Test list
 ---------
@@ -163,6 +193,12 @@ Abort and reset
      - Abort of an unknown tag sets ``ABORT_NO_MATCH``
    * - ``tag_reuse_after_abort``
      - Tag reservation after a queued abort, cleared both ways
+   * - ``tag_reuse_two_aborts``
+     - Two queued jobs with different tags aborted and both tags reused, with
+       both stale packets first, with each stale packet followed by the new
+       job of its tag in both tag orders, and with the new packets first after
+       a later job's packet. A tag stays reserved until its own stale packet
+       is dropped, and no stale packet is placed.
    * - ``reset_mid_traffic``
      - Reset with jobs in flight, every register back to its reset value
    * - ``reset_first_cycle``
