@@ -73,6 +73,11 @@ selftest: $(BINARY)
 	    echo "selftest: smoke passed with $$args"; exit 1; \
 	  else echo "selftest: smoke fails with $$args as it must"; fi; \
 	done
+	@for args in "+corrupt_busy=-60" "+corrupt_busy=150"; do \
+	  if $(BINARY) +test=reg_stats +seed=1 $$args > /dev/null; then \
+	    echo "selftest: reg_stats passed with $$args"; exit 1; \
+	  else echo "selftest: reg_stats fails with $$args as it must"; fi; \
+	done
 
 run: $(BINARY)
 	$(BINARY) +test=$(TEST) +seed=$(SEED) $(ARGS)

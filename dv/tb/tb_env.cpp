@@ -1369,7 +1369,8 @@ void Env::observe_statistics(const ApbOp& op, const ApbResult& result) {
     BusyRead read;
     read.start = busy_window_start_;
     read.end = result.cycle - 2;
-    read.counter = result.data;
+    // testbench self-check: a count off by more than the bounds allow must fail
+    read.counter = result.data + uint32_t(plusarg_int("corrupt_busy", 0));
     busy_reads_.push_back(read);
   }
   // runs that no window can reach any more
