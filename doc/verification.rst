@@ -102,7 +102,8 @@ Decoding
      - One K=40 and one K=6144 job
    * - ``uc1_throughput``
      - Twelve K=6144 jobs back to back, completion spacing at most 2900 cycles
-       and SISO busy ratio at least 0.85 in the default build
+       and SISO busy ratio at least 0.85 in the default build, the ratio taken
+       from the testbench's lower bound of the busy count
    * - ``uc2_bitexact``
      - K=1024 and K=6144 around the waterfall with early stop on and off
    * - ``inv_own_input``

@@ -116,7 +116,11 @@ HTD_TEST(uc1_throughput, 100000) {
     ++count;
   }
   const double mean = count ? double(total) / count : 0.0;
-  const double ratio = cycles ? double(busy) / cycles : 0.0;
+
+  // The design's count must lie within the testbench's bounds (checked in the environment), and
+  // the ratio takes the testbench's lower bound over the same window.
+  const BusyFigure& figure = env.last_busy_figure();
+  const double ratio = figure.valid ? double(figure.lower) / double(figure.cycles()) : 0.0;
 
   // Half gap: half starts minus the L issue cycles, across halves and jobs alike.
   const auto& starts = env.half_start_cycles();
@@ -127,10 +131,11 @@ HTD_TEST(uc1_throughput, 100000) {
   }
   std::ostringstream text;
   text << "completion spacing max " << largest << " mean " << mean << " cycles over " << count
-       << " blocks, SISO busy " << busy << "/" << cycles << " = " << ratio
+       << " blocks, SISO busy " << busy << "/" << cycles << " read, testbench at least "
+       << figure.lower << "/" << figure.cycles() << " = " << ratio
        << ", largest half gap " << largest_gap << " cycles";
   env.note(text.str());
-  env.check(read_done, "statistics were not read");
+  env.check(read_done && figure.valid, "statistics were not read");
   env.check(cycles > 0 && busy <= cycles, "SISO busy count above the cycle count");
   if (kNumSiso == 16 && kWindowLen == 32) {
     env.check(largest <= 2900, "completion spacing " + std::to_string(largest) + " above 2900");
