@@ -129,3 +129,61 @@ or run that covers it. Test names refer to the top-level testbench
      - The output TUSER carries a start-of-packet bit, and a receiver discards
        an unfinished packet when it sees it.
      - ``reset_mid_traffic``
+   * - Two jobs with different tags are aborted before their packets. The
+       stale packet of one is dropped, which ends the reservation of the other
+       tag as well, so the other tag is accepted again and its stale packet is
+       placed into the new job, which returns the old block's bits.
+     - Data corruption
+     - Each reservation ends on its own. A dropped stale packet frees only its
+       own tag, and a packet placed for the expected job frees every
+       reservation, all of which belong to older jobs.
+     - ``tag_reuse_two_aborts``, loader unit testbench
+       (``two_tags_aborted_*``), register unit testbench
+       (``reserved_tags_apart``)
+
+SISO stores in register files
+-----------------------------
+
+Moving each SISO's window buffer and alpha stack from flops into one-read
+one-write register-file macros was reviewed before its RTL by a reviewer who
+had only the requirements and the plan of the change. The cases it showed and
+the questions it left open are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Only the default build would run on the macro path, so a wrong address
+       or bit mapping at another window length or LLR width would go unseen.
+     - Data corruption
+     - Decode tests run on the macro build's wrappers and behavioural macro
+       models at two builds with 32-row and 64-row stores and LLR widths 6
+       and 8.
+     - ``make test-macros`` at (4, 32, 6) and (8, 64, 8)
+   * - The macro counts of the plan hold only at W=32 and LLR_WIDTH=6.
+     - Area
+     - The counts per window length are given in the microarchitecture
+       document.
+     - ``make synth`` macro counts
+   * - At W=16 a 16-row store fills less than half of the smallest 32-row
+       register file.
+     - Area
+     - Only stores of 32 rows or more go to macros, so W=16 keeps its flops.
+     - No run at W=16. The rule is a parameter check in ``htd_ram_1r1w``.
+   * - Open question: may the next job's first window overwrite the stores
+       while the previous job's last backward pass still reads them?
+     - None found
+     - The macros keep the flop array's behaviour (registered read, a read of
+       the address written in the same cycle returns the old contents), so
+       the schedule is unchanged and the bit-exact tests decide.
+     - ``stop_no_bubble``, ``uc1_throughput``, ``make test-macros``
+   * - Open question: is the write side driven from flops, so the macro setup
+       time does not fall on the forward ACS loop?
+     - Timing
+     - The alpha stack is written from the alpha register, not from the ACS
+       output.
+     - ``make synth`` slack
