@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <stdexcept>
+#include <string>
 
 #include "htd_model.h"
 
@@ -75,6 +76,7 @@ SisoArrayModel::SisoArrayModel(const Config& config) : config_(config) {
 void SisoArrayModel::clear_counts() {
   modulo_violations_ = 0;
   range_violations_ = 0;
+  bounds_ = BoundReport();
 }
 
 void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* ext, uint8_t* hard,
@@ -111,6 +113,14 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
   const int64_t impossible = numerics_.impossible;
   const int64_t compare_limit = int64_t{1} << (numerics_.metric_width - 1);
   const int64_t lambda_limit = int64_t{1} << (numerics_.lambda_width - 1);
+  const int64_t compare_bound = 5 * int64_t{numerics_.delta};
+  const int64_t start_bound = impossible + 4 * int64_t{numerics_.delta};
+  const int64_t boundary_max = 3 * int64_t{numerics_.delta};
+
+  auto track = [&](int64_t& largest, int64_t spread, int64_t bound) {
+    largest = std::max(largest, spread);
+    if (spread > bound) ++bounds_.violations;
+  };
 
   new_end_alpha_.assign(static_cast<size_t>(lanes) * STATES, 0);
   new_window_beta_.assign(static_cast<size_t>(lanes) * num_windows * STATES, 0);
@@ -127,12 +137,14 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     const int z = saturate(request.tail[2 * step + 1], chan_max);
     int64_t previous[STATES];
     for (int s = 0; s < STATES; ++s) {
-      int64_t best = 0;
+      int64_t best = 0, worst = 0;
       for (int u = 0; u < 2; ++u) {
         const int64_t candidate =
             tail_beta[trellis.radix2_next[s][u]] + u * x + trellis.radix2_parity[s][u] * z;
         if (u == 0 || candidate < best) best = candidate;
+        if (u == 0 || candidate > worst) worst = candidate;
       }
+      track(bounds_.start, worst - best, start_bound);
       previous[s] = best;
     }
     std::copy(previous, previous + STATES, tail_beta);
@@ -178,6 +190,11 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
             if (i == 0 || candidate > high) high = candidate;
           }
           if (high - low >= compare_limit) ++modulo_violations_;
+          if (lane == 0 && t < 2) {
+            track(bounds_.start, high - low, start_bound);
+          } else {
+            track(bounds_.forward, high - low, compare_bound);
+          }
           alpha[target] = low;
         }
       }
@@ -248,13 +265,20 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
             if (i == 0 || candidate > high) high = candidate;
           }
           if (high - low >= compare_limit) ++modulo_violations_;
+          track(bounds_.backward, high - low, compare_bound);
           previous[s] = low;
         }
         std::copy(previous, previous + STATES, beta);
       }
 
-      std::copy(beta, beta + STATES,
-                &new_window_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES]);
+      // Boundary store, normalized to the minimum and limited to 3*DELTA
+      const int64_t beta_low = *std::min_element(beta, beta + STATES);
+      const int64_t beta_high = *std::max_element(beta, beta + STATES);
+      track(bounds_.boundary, beta_high - beta_low, compare_bound);
+      int64_t* stored = &new_window_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES];
+      for (int s = 0; s < STATES; ++s) {
+        stored[s] = boundary_limit_ ? std::min(beta[s] - beta_low, boundary_max) : beta[s];
+      }
     }
 
     std::copy(alpha, alpha + STATES, &new_end_alpha_[static_cast<size_t>(lane) * STATES]);
@@ -274,6 +298,7 @@ HalfOutput decode_half(const Config& config, const HalfRequest& request, NiiStat
   model.run_half(request, state, output.ext.data(), output.hard.data(), output.lambda.data());
   output.modulo_violations = model.modulo_violations();
   output.range_violations = model.range_violations();
+  output.bounds = model.bounds();
   return output;
 }
 
@@ -374,6 +399,16 @@ DecodeResult TurboDecoderModel::decode(const Job& job, const ChannelBlock& block
   result.crc_pass = crc_remainder(hard_mem_, job.crc_poly) == 0;
   result.modulo_violations = siso_.modulo_violations();
   result.range_violations = siso_.range_violations();
+  result.bounds = siso_.bounds();
+  if (result.bounds.violations != 0) {
+    const BoundReport& b = result.bounds;
+    throw BoundViolation("K " + std::to_string(k) + ": " + std::to_string(b.violations) +
+                             " spreads above their bounds, largest forward " +
+                             std::to_string(b.forward) + ", start " + std::to_string(b.start) +
+                             ", backward " + std::to_string(b.backward) + ", boundary " +
+                             std::to_string(b.boundary),
+                         result);
+  }
   return result;
 }
 

@@ -2,6 +2,8 @@
 #pragma once
 
 #include <cstdint>
+#include <stdexcept>
+#include <string>
 #include <vector>
 
 namespace htd_model {
@@ -35,6 +37,15 @@ bool is_build_config(const Config& config);
 
 // Stored metric value of the RTL (metrics are kept modulo 2^METRIC_WIDTH).
 uint32_t wrap_metric(int64_t metric, const Config& config);
+
+// Largest candidate spread per compare kind, and the compares above their bounds
+struct BoundReport {
+  int64_t forward = 0;   // forward radix-4 compares, bound 5*DELTA
+  int64_t start = 0;     // lane-0 forward steps 0 and 1 and the tail unit, bound IMPOSSIBLE + 4*DELTA
+  int64_t backward = 0;  // backward radix-4 compares, bound 5*DELTA
+  int64_t boundary = 0;  // stored backward vector before the limit, bound 5*DELTA
+  long violations = 0;
+};
 
 // JOB AND RESULTS
 
@@ -78,6 +89,16 @@ struct DecodeResult {
   std::vector<HalfTrace> trace;  // filled when keep_trace is set
   long modulo_violations = 0;    // radix-4 compares with a candidate spread >= 2^(METRIC_WIDTH-1)
   long range_violations = 0;     // soft-output terms outside their RTL widths
+  BoundReport bounds;
+};
+
+// Thrown by the whole-job decoder when a compare or boundary vector exceeds its bound.
+// It carries the complete result of the job.
+class BoundViolation : public std::runtime_error {
+ public:
+  BoundViolation(const std::string& message, const DecodeResult& decoded)
+      : std::runtime_error(message), result(decoded) {}
+  DecodeResult result;
 };
 
 // CODE, INTERLEAVER, PARALLELISM
@@ -201,7 +222,7 @@ struct NiiState {
   int k = 0, p = 0, window_len = 0, num_windows = 0;
   bool filled = false;
   std::vector<int64_t> lane_end_alpha;  // [lane][state], alpha at step M
-  std::vector<int64_t> window_beta;     // [lane][window][state], beta at step w*W
+  std::vector<int64_t> window_beta;     // [lane][window][state], beta at step w*W after the limit
 };
 
 // One half of one code at SISO-array level, all arrays in that code's
@@ -227,7 +248,10 @@ class SisoArrayModel {
 
   long modulo_violations() const { return modulo_violations_; }
   long range_violations() const { return range_violations_; }
+  const BoundReport& bounds() const { return bounds_; }
   void clear_counts();
+  // Off stores boundary vectors unchanged, as the design did before the limit.
+  void set_boundary_limit(bool enabled) { boundary_limit_ = enabled; }
   const Config& config() const { return config_; }
 
  private:
@@ -235,6 +259,8 @@ class SisoArrayModel {
   Numerics numerics_;
   long modulo_violations_ = 0;
   long range_violations_ = 0;
+  BoundReport bounds_;
+  bool boundary_limit_ = true;
   std::vector<int64_t> alpha_rows_;
   std::vector<int> step_inputs_;
   std::vector<int64_t> new_end_alpha_;
@@ -247,6 +273,7 @@ struct HalfOutput {
   std::vector<int> lambda;
   long modulo_violations = 0;
   long range_violations = 0;
+  BoundReport bounds;
 };
 
 HalfOutput decode_half(const Config& config, const HalfRequest& request, NiiState& state);
@@ -255,7 +282,9 @@ HalfOutput decode_half(const Config& config, const HalfRequest& request, NiiStat
 class TurboDecoderModel {
  public:
   explicit TurboDecoderModel(const Config& config);
+  // Throws BoundViolation after the job when any bound was exceeded.
   DecodeResult decode(const Job& job, const ChannelBlock& block, bool keep_trace);
+  SisoArrayModel& siso() { return siso_; }
 
  private:
   SisoArrayModel siso_;

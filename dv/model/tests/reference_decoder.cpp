@@ -138,6 +138,8 @@ ReferenceResult reference_decode(const Config& config, const Job& job, const Cha
           seq_lambda[j] = static_cast<int>(lambda);
           beta = backward_step(beta, apri_sum[j], par[j]);
         }
+        const long long lowest = *std::min_element(beta.begin(), beta.end());
+        for (auto& value : beta) value = std::min(value - lowest, 3LL * n.delta);
         new_start_beta[lane * windows + w] = beta;
       }
     }

@@ -13,6 +13,7 @@ parameters are passed at run time in `Config` (`num_siso`, `window_len`,
 | `make -C dv/model` | `build/model/libhtd_model.a` |
 | `make -C dv/model test` | builds and runs the self-tests, last line `N passed, N failed` |
 | `make -C dv/model perf` | builds `build/model/model_perf` |
+| `make -C dv/model cases` | rewrites the boundary-bound cases in `dv/tests/cases` |
 
 `BUILD=<dir>` moves the output folder.
 
@@ -58,6 +59,23 @@ state metric more than `2^(LLR_WIDTH+3)` from the state-0 metric of its step
 and any soft-output sum outside `LLR_WIDTH + 6` bits. Tests expect both counts
 to be zero. `wrap_metric` gives the stored RTL value of a metric, which matches
 the RTL only if the RTL never normalizes.
+
+Backward metric vectors written to the boundary store are the one exception.
+Each is normalized to its minimum and limited, so state `s` is stored as
+`min(b(s) - min(b), 3*DELTA)`. `BoundReport` keeps the largest candidate spread
+of each kind of compare and counts those above their bounds:
+
+| Field | Compares | Bound |
+| --- | --- | --- |
+| `forward` | forward radix-4 compares | `5*DELTA` |
+| `start` | the first two forward steps of lane 0 and the tail unit, which start from `IMPOSSIBLE` | `IMPOSSIBLE + 4*DELTA` |
+| `backward` | backward radix-4 compares | `5*DELTA` |
+| `boundary` | spread of every stored backward vector before the limit | `5*DELTA` |
+
+`TurboDecoderModel::decode` (and so `decode_fixed`) throws `BoundViolation`,
+which carries the full result, when any count is not zero.
+`SisoArrayModel::set_boundary_limit(false)` stores the vectors unchanged and
+is meant for tests only.
 
 `NiiState` holds the boundary metrics of one code: the forward metrics at the
 end of every lane and the backward metrics at the start of every window, all
