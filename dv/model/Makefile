@@ -13,8 +13,10 @@ HEADER := $(MODEL_DIR)/htd_model.h
 TEST_SOURCES := $(wildcard $(MODEL_DIR)/tests/*.cpp)
 TEST_BINARY := $(BUILD)/model_tests
 PERF_BINARY := $(BUILD)/model_perf
+CASE_BINARY := $(BUILD)/bound_window_case
+CASE_DIR := $(abspath $(MODEL_DIR)/../tests/cases)
 
-.PHONY: all lib test perf clean
+.PHONY: all lib test perf cases clean
 
 all: lib
 
@@ -30,8 +32,11 @@ $(LIBRARY): $(OBJECTS)
 	rm -f $@
 	$(AR) rcs $@ $^
 
-$(TEST_BINARY): $(TEST_SOURCES) $(wildcard $(MODEL_DIR)/tests/*.h) $(LIBRARY)
-	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) $(TEST_SOURCES) $(LIBRARY) -o $@
+$(TEST_BINARY): $(TEST_SOURCES) $(wildcard $(MODEL_DIR)/tests/*.h) $(MODEL_DIR)/casegen/bound_case.h $(LIBRARY)
+	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) -DHTD_CASE_DIR='"$(CASE_DIR)"' $(TEST_SOURCES) $(LIBRARY) -o $@
+
+$(CASE_BINARY): $(MODEL_DIR)/casegen/bound_window_case.cpp $(MODEL_DIR)/casegen/bound_case.h $(LIBRARY)
+	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) $< $(LIBRARY) -o $@
 
 $(PERF_BINARY): $(MODEL_DIR)/perf/perf.cpp $(LIBRARY)
 	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) $< $(LIBRARY) -o $@
@@ -40,6 +45,11 @@ test: $(TEST_BINARY)
 	$(TEST_BINARY)
 
 perf: $(PERF_BINARY)
+
+# rewrites the committed case files
+cases: $(CASE_BINARY)
+	mkdir -p $(CASE_DIR)
+	$(CASE_BINARY) $(CASE_DIR)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,9 +1,12 @@
+#include <algorithm>
+#include <chrono>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <exception>
 #include <string>
 
+#include "casegen/bound_case.h"
 #include "htd_model.h"
 #include "reference_decoder.h"
 
@@ -670,6 +673,199 @@ void test_fixed_against_float_decoder() {
         "fixed and float decoders agree at 2 dB (" + std::to_string(blocks) + " blocks)");
 }
 
+// BOUNDARY LIMIT AND COMPARE BOUNDS
+
+bool within_bounds(const BoundReport& bounds, const Config& config) {
+  const Numerics n = numerics(config);
+  return bounds.violations == 0 && bounds.forward <= 5 * n.delta && bounds.backward <= 5 * n.delta &&
+         bounds.boundary <= 5 * n.delta && bounds.start <= n.impossible + 4 * n.delta;
+}
+
+std::string spreads(const BoundReport& bounds) {
+  return "forward " + std::to_string(bounds.forward) + ", start " + std::to_string(bounds.start) +
+         ", backward " + std::to_string(bounds.backward) + ", boundary " + std::to_string(bounds.boundary);
+}
+
+void test_boundary_limit() {
+  // S=4, W=16, K=136: M=34, so every lane ends in a two-step window
+  Rng rng(91);
+  Config config;
+  config.num_siso = 4;
+  config.window_len = 16;
+  const Numerics n = numerics(config);
+  const int k = 136, lanes = 4, windows = 3;
+  std::vector<int> sys(k), apri(k), par(k), tail(6);
+  for (int j = 0; j < k; ++j) {
+    sys[j] = static_cast<int>(rng.next_u64() % 63) - 31;
+    apri[j] = static_cast<int>(rng.next_u64() % 255) - 127;
+    par[j] = static_cast<int>(rng.next_u64() % 63) - 31;
+  }
+  for (auto& value : tail) value = static_cast<int>(rng.next_u64() % 63) - 31;
+  std::vector<int> ext(k);
+  std::vector<uint8_t> hard(k);
+  HalfRequest request;
+  request.k = k;
+  request.p = lanes;
+  request.sys = sys.data();
+  request.apri = apri.data();
+  request.par = par.data();
+  request.tail = tail.data();
+
+  SisoArrayModel model(config);
+  NiiState state;
+  model.run_half(request, state, ext.data(), hard.data());
+  check(within_bounds(model.bounds(), config) && model.bounds().boundary > 0,
+        "half 0 within the compare bounds (" + spreads(model.bounds()) + ")");
+  bool normalized = true;
+  for (size_t v = 0; v < state.window_beta.size(); v += 8) {
+    const auto first = state.window_beta.begin() + static_cast<long>(v);
+    normalized = normalized && *std::min_element(first, first + 8) == 0 &&
+                 *std::max_element(first, first + 8) <= 3 * n.delta;
+  }
+  check(normalized, "stored boundary vectors have minimum 0 and lie within 3*DELTA");
+
+  // A stored vector of spread 5*DELTA at the first window of lane 2, which the bounds do
+  // not allow, drives the two-step window of lane 1 past the limit a half later.
+  NiiState injected = state;
+  const size_t lane2 = static_cast<size_t>(2 * windows) * 8;
+  for (int s = 0; s < 8; ++s) injected.window_beta[lane2 + s] = (s == 5) ? 0 : 5 * n.delta;
+  request.half = 2;
+  NiiState limited = injected, unlimited = injected;
+  model.clear_counts();
+  model.run_half(request, limited, ext.data(), hard.data());
+  const BoundReport with_limit = model.bounds();
+  model.clear_counts();
+  model.set_boundary_limit(false);
+  model.run_half(request, unlimited, ext.data(), hard.data());
+  model.set_boundary_limit(true);
+  const BoundReport without_limit = model.bounds();
+
+  const size_t lane1_last = static_cast<size_t>(1 * windows + windows - 1) * 8;
+  const int64_t* raw = &unlimited.window_beta[lane1_last];
+  const int64_t low = *std::min_element(raw, raw + 8);
+  const int64_t high = *std::max_element(raw, raw + 8);
+  bool limit_rule = true;
+  for (int s = 0; s < 8; ++s) {
+    limit_rule = limit_rule && limited.window_beta[lane1_last + s] == std::min<int64_t>(raw[s] - low, 3 * n.delta);
+  }
+  check(high - low > 3 * n.delta, "injected vector drives the two-step window above 3*DELTA (" +
+                                      std::to_string(high - low) + ")");
+  check(limit_rule, "two-step window vector stored as min(b - min, 3*DELTA)");
+  check(with_limit.boundary == high - low, "pre-limit spread tracked (" + std::to_string(with_limit.boundary) + ")");
+  check(with_limit.violations > 0 && with_limit.backward > 5 * n.delta,
+        "compare fed by a 5*DELTA vector reported as a violation (" + spreads(with_limit) + ")");
+
+  // A half later the limited vector keeps the window before within the bound
+  request.half = 4;
+  model.clear_counts();
+  for (int s = 0; s < 8; ++s) limited.window_beta[lane2 + s] = state.window_beta[lane2 + s];
+  model.run_half(request, limited, ext.data(), hard.data());
+  check(within_bounds(model.bounds(), config), "limited vector keeps the next half within bounds (" +
+                                                   spreads(model.bounds()) + ")");
+  check(without_limit.boundary == with_limit.boundary, "limit switch leaves the tracking unchanged");
+}
+
+// Every legal K at every build (S, W), six iterations, noisy and saturated blocks
+void test_bound_sweep() {
+  const auto start = std::chrono::steady_clock::now();
+  Rng rng(101);
+  struct Build {
+    int siso, window, width;
+  };
+  std::vector<Build> builds;
+  for (int siso : {4, 8, 16}) {
+    for (int window : {16, 32, 64}) builds.push_back({siso, window, 6});
+  }
+  builds.push_back({4, 16, 5});
+  builds.push_back({8, 64, 8});
+
+  long decodes = 0, two_step_blocks = 0;
+  for (const Build& build : builds) {
+    Config config;
+    config.num_siso = build.siso;
+    config.window_len = build.window;
+    config.llr_width = build.width;
+    TurboDecoderModel decoder(config);
+    BoundReport worst;
+    bool ok = true;
+    for (int k : legal_k_values()) {
+      Job job = make_job(k, rng.next_u64());
+      job.stop_crc = false;
+      job.stop_agree = false;
+      job.iter_m1 = 5;
+      const std::vector<uint8_t> bits = random_block_with_crc(k, job.crc_poly, rng);
+      const TurboCodeword word = turbo_encode(bits, job.f1, job.f2);
+      const double ebn0 = -1.0 + 4.0 * rng.uniform();
+      const double scale = default_llr_scale(build.width) * (rng.bit() ? 4.0 : 1.0);
+      const ChannelBlock blocks[2] = {quantize(bpsk_awgn(word, ebn0, rng), scale, build.width),
+                                      saturated_block(word, build.width)};
+      const int seg_len = k / select_p(k, build.siso);
+      if (seg_len % build.window == 2 && seg_len > build.window) ++two_step_blocks;
+      for (const ChannelBlock& block : blocks) {
+        try {
+          const DecodeResult result = decoder.decode(job, block, false);
+          ok = ok && within_bounds(result.bounds, config) && result.halves == 12;
+          worst.forward = std::max(worst.forward, result.bounds.forward);
+          worst.start = std::max(worst.start, result.bounds.start);
+          worst.backward = std::max(worst.backward, result.bounds.backward);
+          worst.boundary = std::max(worst.boundary, result.bounds.boundary);
+        } catch (const BoundViolation& violation) {
+          ok = false;
+          std::printf("  %s: %s\n", label(config, k).c_str(), violation.what());
+        }
+        ++decodes;
+      }
+    }
+    std::printf("  bound sweep S%d W%d w%d: largest spreads %s (DELTA %d)\n", build.siso, build.window,
+                build.width, spreads(worst).c_str(), numerics(config).delta);
+    check(ok, "every compare within its bound, all K " + label(config, 0));
+  }
+  const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  std::printf("  bound sweep: %ld decodes, %ld blocks with a two-step last window, %.1f s\n", decodes,
+              two_step_blocks, seconds);
+  check(two_step_blocks > 0, "bound sweep reaches two-step last windows");
+}
+
+// The committed worst cases still reach the spreads they record
+void test_bound_cases() {
+  const int builds[][3] = {{16, 32, 6}, {4, 16, 5}, {8, 64, 8}, {16, 16, 6}, {16, 64, 6},
+                           {8, 16, 6},  {8, 32, 6}, {4, 32, 6}, {4, 64, 6}};
+  for (const auto& build : builds) {
+    const std::string name = htd_cases::case_file_name(build[0], build[1], build[2]);
+    try {
+      const htd_cases::BoundCase c = htd_cases::read_case(std::string(HTD_CASE_DIR) + "/" + name);
+      const bool matches = c.config.num_siso == build[0] && c.config.window_len == build[1] &&
+                           c.config.llr_width == build[2];
+      const DecodeResult limited = decode_fixed(c.config, c.job, c.block, true);
+      TurboDecoderModel unlimited_decoder(c.config);
+      unlimited_decoder.siso().set_boundary_limit(false);
+      DecodeResult unlimited;
+      try {
+        unlimited = unlimited_decoder.decode(c.job, c.block, true);
+      } catch (const BoundViolation& violation) {
+        unlimited = violation.result;
+      }
+      long changes = 0;
+      for (size_t h = 0; h < limited.trace.size() && h < unlimited.trace.size(); ++h) {
+        for (int i = 0; i < c.job.k; ++i) {
+          changes += limited.trace[h].ext[i] != unlimited.trace[h].ext[i];
+          changes += limited.trace[h].hard[i] != unlimited.trace[h].hard[i];
+        }
+      }
+      const int seg_len = c.job.k / select_p(c.job.k, build[0]);
+      check(matches && seg_len % build[1] == 2 && seg_len > build[1], name + " is a two-step last window case");
+      check(limited.bounds.boundary == c.boundary_spread && limited.bounds.backward == c.backward_spread,
+            name + " reaches boundary spread " + std::to_string(c.boundary_spread) + " (model " +
+                std::to_string(limited.bounds.boundary) + ") and backward spread " +
+                std::to_string(c.backward_spread) + " (model " + std::to_string(limited.bounds.backward) + ")");
+      check(changes == c.limit_changes, name + " limit changes " + std::to_string(c.limit_changes) +
+                                            " outputs (model " + std::to_string(changes) + ")");
+    } catch (const std::exception& error) {
+      check(false, name + ": " + error.what());
+    }
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -686,6 +882,9 @@ int main() {
     test_extrinsic_excludes_own_input();
     test_homogeneity();
     test_fixed_against_float_decoder();
+    test_boundary_limit();
+    test_bound_sweep();
+    test_bound_cases();
   } catch (const std::exception& error) {
     std::printf("FAIL exception: %s\n", error.what());
     ++failed;
