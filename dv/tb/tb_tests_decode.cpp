@@ -1,7 +1,9 @@
 #include <algorithm>
 #include <cmath>
+#include <fstream>
 #include <sstream>
 
+#include "casegen/bound_case.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -454,6 +456,90 @@ HTD_TEST(corner_k544, 200000) {
   }
   submit_stream(env, jobs);
   env.finish();
+}
+
+namespace {
+
+// Case files sit in dv/tests/cases, found from this file's path unless +case_dir is given.
+std::string case_path(Env& env, int llr_width) {
+  std::string directory = env.plusarg_str("case_dir", "");
+  if (directory.empty()) {
+    const std::string source = __FILE__;
+    const size_t slash = source.rfind('/');
+    directory = (slash == std::string::npos ? std::string(".") : source.substr(0, slash)) + "/../tests/cases";
+  }
+  return directory + "/" + htd_cases::case_file_name(kNumSiso, kWindowLen, llr_width);
+}
+
+}  // namespace
+
+HTD_TEST(bound_two_step_window, 200000) {
+  begin(env);
+
+  // Case of this build, else the case of the same (S, W) at another LLR width
+  int case_width = 0;
+  for (int width : {kLlrWidth, 6, 5, 7, 8}) {
+    if (std::ifstream(case_path(env, width)).good()) {
+      case_width = width;
+      break;
+    }
+  }
+  if (case_width == 0) throw TestFailure("no case file " + case_path(env, kLlrWidth));
+  const htd_cases::BoundCase bound_case = htd_cases::read_case(case_path(env, case_width));
+  const int k = bound_case.job.k;
+  const int seg_len = k / htd_model::select_p(k, kNumSiso);
+  if (seg_len % kWindowLen != 2 || seg_len < kWindowLen) {
+    throw TestFailure("case K " + std::to_string(k) + " has no two-step last window in this build");
+  }
+
+  // Rescaled LLRs keep saturated values saturated
+  const int case_max = (1 << (case_width - 1)) - 1;
+  auto rescale = [&](int value) {
+    if (case_width == kLlrWidth) return value;
+    return int(std::lround(double(std::max(-case_max, std::min(case_max, value))) * kChanMax / case_max));
+  };
+  auto rescaled = [&](const std::vector<int>& values) {
+    std::vector<int> out(values.size());
+    std::transform(values.begin(), values.end(), out.begin(), rescale);
+    return out;
+  };
+  std::array<int, 12> tail{};
+  for (int i = 0; i < 12; ++i) tail[i] = rescale(bound_case.block.tail[i]);
+
+  Descriptor desc;
+  desc.tag = 1;
+  desc.k = k;
+  desc.f1 = bound_case.job.f1;
+  desc.f2 = bound_case.job.f2;
+  desc.crc_poly = bound_case.job.crc_poly;
+  desc.iter_m1 = bound_case.job.iter_m1;
+  desc.stop_crc = bound_case.job.stop_crc;
+  desc.stop_agree = bound_case.job.stop_agree;
+  desc.scale_off = bound_case.job.scale_off;
+  JobPtr job = env.make_job_custom(desc, bound_case.bits, rescaled(bound_case.block.sys),
+                                   rescaled(bound_case.block.par1), rescaled(bound_case.block.par2), tail);
+  const htd_model::BoundReport& bounds = job->model.bounds;
+  std::ostringstream text;
+  text << "case " << htd_cases::case_file_name(kNumSiso, kWindowLen, case_width) << ", K " << k
+       << ", lane " << bound_case.lane << ", model spreads: boundary " << bounds.boundary << ", backward "
+       << bounds.backward << ", forward " << bounds.forward << ", start " << bounds.start;
+  env.note(text.str());
+  if (case_width == kLlrWidth) {
+    env.check(bounds.boundary == bound_case.boundary_spread,
+              "model boundary spread " + std::to_string(bounds.boundary) + ", case records " +
+                  std::to_string(bound_case.boundary_spread));
+    env.check(bounds.backward == bound_case.backward_spread,
+              "model backward spread " + std::to_string(bounds.backward) + ", case records " +
+                  std::to_string(bound_case.backward_spread));
+  } else {
+    env.note("LLRs rescaled from width " + std::to_string(case_width) +
+             ", the recorded spreads apply to that width only");
+  }
+
+  env.submit(job);
+  env.finish();
+  env.check(job->completion.halves == 2 * (desc.iter_m1 + 1),
+            "case ran " + std::to_string(job->completion.halves) + " halves");
 }
 
 HTD_TEST(corner_noiseless_6iter, 200000) {
