@@ -93,6 +93,11 @@ Decoding
      - P changes from job to job
    * - ``corner_k544``
      - Segments whose last window holds only one or two radix-4 steps
+   * - ``bound_two_step_window``
+     - The generated worst case of the build's ``(S, W)`` from
+       ``dv/tests/cases``, a block whose segments end in a window of one
+       radix-4 step, six iterations with early stop off. The model must reach
+       the boundary and backward spreads that the case records.
    * - ``corner_noiseless_6iter``
      - Six iterations on noiseless input
    * - ``pair_long_short``
@@ -194,6 +199,89 @@ Input framing
      - Packet of a rejected descriptor is dropped
    * - ``frame_reset_mid_packet``
      - Rest of a packet cut by reset is dropped
+
+Metric bounds in the model
+--------------------------
+
+The reference model tracks the largest candidate spread of every compare and
+the spread of every backward vector before the boundary limit, and
+``decode_fixed`` throws when one exceeds its bound (``dv/model/README.md``).
+``make -C dv/model test`` runs these checks of the bounds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``test_boundary_limit``
+     - At S=4, W=16, K=136 a stored vector of spread ``5*DELTA`` is injected
+       at the first window of lane 2. The two-step window of lane 1 is then
+       stored as ``min(b - min(b), 3*DELTA)``, its pre-limit spread is
+       tracked, the compare fed by the injected vector is counted as a
+       violation, and the next half stays within the bounds.
+   * - ``test_bound_sweep``
+     - All 188 K at every ``(S, W)`` with S in 4, 8, 16 and W in 16, 32, 64 at
+       LLR_WIDTH 6, and at (4, 16, 5) and (8, 64, 8). Each K gets a noisy
+       block (Eb/N0 drawn from -1 to 3 dB, half of them with the LLR scale
+       raised fourfold to saturate) and a saturated noiseless block, each
+       decoded for six iterations with early stop off, 4,136 decodes in all.
+       Every compare must stay within its bound. It takes about 50 s on one
+       idle core.
+   * - ``test_bound_cases``
+     - The nine case files of ``dv/tests/cases`` each hold a two-step last
+       window for their build, reach the boundary and backward spreads they
+       record, and change as many outputs with the limit turned off as they
+       record.
+
+The case files are written by ``dv/model/casegen/bound_window_case.cpp``
+(``make -C dv/model cases``), one for each ``(S, W)`` with a K whose segment
+length ``M`` satisfies ``M mod W = 2``. The cases for (4, 16) and (8, 64) use
+LLR_WIDTH 5 and 8 and the others 6. Starting from saturated noiseless blocks
+and from noisy blocks with a raised LLR scale, a hill climb of 6,000 full
+six-iteration decodes sets the systematic and parity LLRs from eight steps
+before the end of a middle lane to twelve steps into the next lane, in both
+sequence orders. It maximizes the spread of the vector stored at the start of
+that lane's two-step window and then the spread of the compare that the vector
+feeds a half later. For a build without a case at its own width the top-level
+test rescales the LLRs of the same ``(S, W)`` so that saturated values stay
+saturated, and it does not compare the recorded spreads.
+
+The largest spreads were the same in the sweep and in the generated cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - LLR_WIDTH
+     - DELTA
+     - Forward
+     - Start from IMPOSSIBLE
+     - Backward
+     - Stored vector before the limit
+   * - 5
+     - 46
+     - 138 (bound 230)
+     - 148 (bound 255)
+     - 152 (bound 230)
+     - 92
+   * - 6
+     - 94
+     - 282 (bound 470)
+     - 292 (bound 511)
+     - 312 (bound 470)
+     - 188
+   * - 8
+     - 382
+     - 1143 (bound 1910)
+     - 1154 (bound 2047)
+     - 1270 (bound 1910)
+     - 762
+
+No stored vector spread past ``2*DELTA`` (762 at LLR_WIDTH 8, where the a
+priori sum reaches only 254 because extrinsics are saturated to 127), so the
+``3*DELTA`` limit changed no output in any sweep block or case. The compare
+fed by a two-step window vector reached 138, 282 and 1143 at LLR_WIDTH 5, 6
+and 8. These are the largest values found by the search and the sweep, not
+proved bounds.
 
 Cover points
 ------------
