@@ -224,9 +224,9 @@ the spread of every backward vector before the boundary limit, and
        LLR_WIDTH 6, and at (4, 16, 5) and (8, 64, 8). Each K gets a noisy
        block (Eb/N0 drawn from -1 to 3 dB, half of them with the LLR scale
        raised fourfold to saturate) and a saturated noiseless block, each
-       decoded for six iterations with early stop off, 4,136 decodes in all.
-       Every compare must stay within its bound. It takes about 50 s on one
-       idle core.
+       decoded for six iterations with early stop off, 4,136 decodes in all,
+       of which 68 K and build pairs have a two-step last window. Every
+       compare must stay within its bound. It took 47 s on one core.
    * - ``test_bound_cases``
      - The nine case files of ``dv/tests/cases`` each hold a two-step last
        window for their build, reach the boundary and backward spreads they
