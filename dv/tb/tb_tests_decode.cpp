@@ -486,6 +486,10 @@ HTD_TEST(bound_two_step_window, 200000) {
   }
   if (case_width == 0) throw TestFailure("no case file " + case_path(env, kLlrWidth));
   const htd_cases::BoundCase bound_case = htd_cases::read_case(case_path(env, case_width));
+  if (bound_case.config.num_siso != kNumSiso || bound_case.config.window_len != kWindowLen ||
+      bound_case.config.llr_width != case_width) {
+    throw TestFailure("case file " + case_path(env, case_width) + " is for another build");
+  }
   const int k = bound_case.job.k;
   const int seg_len = k / htd_model::select_p(k, kNumSiso);
   if (seg_len % kWindowLen != 2 || seg_len < kWindowLen) {
