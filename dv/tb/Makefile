@@ -33,7 +33,7 @@ TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
 MODEL_SOURCES := $(wildcard $(MODEL_DIR)/*.cpp)
 DEPENDENCIES := $(wildcard $(RTL_ROOT)/rtl/*.sv $(RTL_ROOT)/rtl/*.f $(RTL_ROOT)/rtl/checkers/*.sv) \
   $(MONITORS) $(BINDS) $(TB_SOURCES) $(wildcard $(TB_DIR)/*.h) $(MODEL_SOURCES) \
-  $(MODEL_DIR)/htd_model.h
+  $(MODEL_DIR)/htd_model.h $(wildcard $(MODEL_DIR)/casegen/*.h)
 
 VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style $(TRACE_FLAGS) --top-module htd_turbo_decoder $(DEFINES) \
