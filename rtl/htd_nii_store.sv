@@ -5,12 +5,13 @@ module htd_nii_store
   import htd_siso_pkg::*;
 (
     input  logic                       clk,
-    input  logic                       code,
     input  logic                       read_en,
+    input  logic                       read_code,
     input  logic                       read_last_win,  // step-0 row of the other bank
     input  win_t                       read_win,
     input  logic                       read_bank,
     input  logic                       write_en,
+    input  logic                       write_code,
     input  win_t                       write_win,
     input  logic                       write_bank,
     input  metric_vec_t [NUM_SISO-1:0] write_data,
@@ -39,11 +40,11 @@ module htd_nii_store
   ) u_ram (
       .clk       (clk),
       .write_en  (write_en),
-      .write_addr(ADDR_WIDTH'({code, write_row})),
+      .write_addr(ADDR_WIDTH'({write_code, write_row})),
       .write_data(write_data),
       .write_mask({ROW_DATA_WIDTH{1'b1}}),
       .read_en   (read_en),
-      .read_addr (ADDR_WIDTH'({code, read_row})),
+      .read_addr (ADDR_WIDTH'({read_code, read_row})),
       .read_data (read_data)
   );
 

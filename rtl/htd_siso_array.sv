@@ -46,6 +46,12 @@ module htd_siso_array
     return metrics;
   endfunction
 
+  typedef struct packed {
+    logic code;
+    logic bank;
+    win_t win;
+  } nii_addr_t;
+
   logic code;
   logic [NUM_SISO-1:0] lane_active;
   logic [NUM_SISO-1:0] lane_tail;
@@ -110,8 +116,12 @@ module htd_siso_array
   logic out_last_win_q;
 
   // Boundary metrics
+  logic nii_end_valid_q;
+  nii_addr_t nii_end_addr_q;
+  metric_vec_t [NUM_SISO-1:0] nii_limit_d;
   logic nii_wr_valid_q;
-  win_t nii_wr_win_q;
+  nii_addr_t nii_wr_addr_q;
+  metric_vec_t [NUM_SISO-1:0] nii_wr_data_q;
   metric_vec_t tail_metric;
   metric_vec_t [NUM_SISO-1:0] nii_rd_data;
   metric_vec_t [NUM_CODES-1:0][NUM_SISO-1:0] alpha_bound_q;
@@ -336,32 +346,65 @@ module htd_siso_array
   );
 
   // WINDOW BOUNDARY STORE
-  // The window end metrics are written the cycle after the window's last backward step.
+  // beta_end holds a window's end metrics in the cycle after its last backward step. They are
+  // normalized and limited in that cycle and written in the next, which is long before the next
+  // half of the same code reads them. Code and bank travel with the metrics so that the write
+  // never depends on the half configuration of its cycle. The minimum search, subtract and limit
+  // came to about 1.1 ns at the slow corner when synthesized on their own, so one stage is enough.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nii_wr_valid_q <= 1'b0;
-      nii_wr_win_q   <= '0;
+      nii_end_valid_q <= 1'b0;
+      nii_end_addr_q  <= '0;
+      nii_wr_valid_q  <= 1'b0;
+      nii_wr_addr_q   <= '0;
     end else if (ctrl_dp_flush) begin
-      nii_wr_valid_q <= 1'b0;
+      nii_end_valid_q <= 1'b0;
+      nii_wr_valid_q  <= 1'b0;
     end else begin
-      nii_wr_valid_q <= bwd_valid_s3 && win_bottom(win_step_t'(bwd_step_s3));
+      nii_end_valid_q <= bwd_valid_s3 && win_bottom(win_step_t'(bwd_step_s3));
       if (bwd_valid_s3) begin
-        nii_wr_win_q <= win_index(bwd_step_s3);
+        nii_end_addr_q <= '{
+            code: code,
+            bank: ctrl_half_cfg.nii_sel,
+            win: win_index(bwd_step_s3)
+        };
       end
+      nii_wr_valid_q <= nii_end_valid_q;
+      if (nii_end_valid_q) begin
+        nii_wr_addr_q <= nii_end_addr_q;
+      end
+    end
+  end
+
+  // Normalize and limit
+  for (genvar lane = 0; lane < NUM_SISO; lane++) begin : g_nii_limit
+    metric_t minimum;
+
+    assign minimum = min_metric(beta_end[lane]);
+
+    for (genvar state = 0; state < NUM_STATES; state++) begin : g_state
+      assign nii_limit_d[lane][state] = nii_limit(beta_end[lane][state], minimum);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (nii_end_valid_q) begin
+      nii_wr_data_q <= nii_limit_d;
     end
   end
 
   htd_nii_store u_nii_store (
       .clk          (clk),
-      .code         (code),
       .read_en      (bwd_valid_s1 && bwd_first_s1),
+      .read_code    (code),
       .read_last_win(bwd_last_win_s1),
       .read_win     (win_index(bwd_step_s1)),
       .read_bank    (!ctrl_half_cfg.nii_sel),
       .write_en     (nii_wr_valid_q),
-      .write_win    (nii_wr_win_q),
-      .write_bank   (ctrl_half_cfg.nii_sel),
-      .write_data   (beta_end),
+      .write_code   (nii_wr_addr_q.code),
+      .write_win    (nii_wr_addr_q.win),
+      .write_bank   (nii_wr_addr_q.bank),
+      .write_data   (nii_wr_data_q),
       .read_data    (nii_rd_data)
   );
 

@@ -15,6 +15,7 @@ package htd_siso_pkg;
   localparam int unsigned NUM_CANDS = 4;  // index {u0, u1}
   localparam int unsigned WIN_ADDR_WIDTH = WIN_STEP_WIDTH + 1;  // window step and bank
   localparam int signed SPREAD_MAX = 5 * DELTA;
+  localparam int signed NII_METRIC_MAX = 3 * DELTA;  // stored boundary metric limit
 
   typedef logic signed [APRI_WIDTH-1:0] apri_t;
   typedef logic signed [COST_WIDTH-1:0] cost_t;
@@ -90,6 +91,36 @@ package htd_siso_pkg;
     metric_t diff;
     diff = b - a;
     return !diff[METRIC_WIDTH-1];
+  endfunction
+
+  // Smallest metric of a vector by modular compare. The lowest state wins a tie, so exactly one
+  // state is selected while the spread is below 2^(METRIC_WIDTH-1).
+  function automatic metric_t min_metric(metric_vec_t metrics);
+    logic [NUM_STATES-1:0] is_min;
+    metric_t minimum;
+    is_min = '1;
+    for (int unsigned state = 0; state < NUM_STATES; state++) begin
+      for (int unsigned other = 0; other < NUM_STATES; other++) begin
+        if (other < state) begin
+          is_min[state] &= !metric_le(metrics[other], metrics[state]);
+        end else if (other > state) begin
+          is_min[state] &= metric_le(metrics[state], metrics[other]);
+        end
+      end
+    end
+
+    minimum = '0;
+    for (int unsigned state = 0; state < NUM_STATES; state++) begin
+      minimum |= metrics[state] & {METRIC_WIDTH{is_min[state]}};
+    end
+    return minimum;
+  endfunction
+
+  // Distance of a metric above the vector minimum, held at NII_METRIC_MAX.
+  function automatic metric_t nii_limit(metric_t metric, metric_t minimum);
+    metric_t distance;
+    distance = metric - minimum;
+    return (distance > metric_t'(NII_METRIC_MAX)) ? metric_t'(NII_METRIC_MAX) : distance;
   endfunction
 
   function automatic logic spread_within(metric_t a, metric_t b);
