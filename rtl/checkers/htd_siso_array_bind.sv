@@ -24,5 +24,8 @@ bind htd_siso_array htd_siso_array_checker u_siso_array_checker (
     .fwd_spread_ok   (fwd_spread_ok),
     .fwd_select_ok   (fwd_select_ok),
     .bwd_spread_ok   (bwd_spread_ok),
-    .bwd_select_ok   (bwd_select_ok)
+    .bwd_select_ok   (bwd_select_ok),
+    .beta_end        (beta_end),
+    .nii_wr_valid    (nii_wr_valid_q),
+    .nii_wr_data     (nii_wr_data_q)
 );

@@ -2,6 +2,7 @@
 
 module htd_siso_array_checker
   import htd_pkg::*;
+  import htd_siso_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -31,7 +32,10 @@ module htd_siso_array_checker
     input logic [NUM_SISO-1:0] fwd_spread_ok,
     input logic [NUM_SISO-1:0] fwd_select_ok,
     input logic [NUM_SISO-1:0] bwd_spread_ok,
-    input logic [NUM_SISO-1:0] bwd_select_ok
+    input logic [NUM_SISO-1:0] bwd_select_ok,
+    input metric_vec_t [NUM_SISO-1:0] beta_end,  // window end metrics before the limit
+    input logic nii_wr_valid,  // boundary metric store write
+    input metric_vec_t [NUM_SISO-1:0] nii_wr_data
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -64,6 +68,45 @@ module htd_siso_array_checker
     for (int unsigned lane = 0; lane < NUM_SISO; lane++) begin
       if (!active[lane] && (out[lane] != '0)) begin
         return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic nii_within_limit(metric_vec_t [NUM_SISO-1:0] rows);
+    for (int unsigned lane = 0; lane < NUM_SISO; lane++) begin
+      for (int unsigned state = 0; state < NUM_STATES; state++) begin
+        if (rows[lane][state] > metric_t'(NII_METRIC_MAX)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // The stored rule recomputed from signed distances to state 0, which are exact while the
+  // spread of an active lane is below 2^(METRIC_WIDTH-1).
+  function automatic logic nii_rule_kept(metric_vec_t [NUM_SISO-1:0] ends,
+                                         metric_vec_t [NUM_SISO-1:0] rows,
+                                         logic [NUM_SISO-1:0] active);
+    for (int unsigned lane = 0; lane < NUM_SISO; lane++) begin
+      int distance[NUM_STATES];
+      int lowest;
+      if (!active[lane]) begin
+        continue;
+      end
+      lowest = 0;
+      for (int unsigned state = 0; state < NUM_STATES; state++) begin
+        distance[state] = int'(signed'(metric_t'(ends[lane][state] - ends[lane][0])));
+        lowest = (distance[state] < lowest) ? distance[state] : lowest;
+      end
+      for (int unsigned state = 0; state < NUM_STATES; state++) begin
+        int expected;
+        expected = distance[state] - lowest;
+        expected = (expected > NII_METRIC_MAX) ? NII_METRIC_MAX : expected;
+        if (int'(rows[lane][state]) != expected) begin
+          return 1'b0;
+        end
       end
     end
     return 1'b1;
@@ -207,6 +250,19 @@ module htd_siso_array_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     bwd_valid |-> &(bwd_spread_ok | ~lane_active))
   else $error("siso backward candidate spread above 5*DELTA");
+
+  // BOUNDARY METRIC STORE
+  a_nii_write_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) nii_wr_valid |-> nii_within_limit(
+      nii_wr_data
+  ))
+  else $error("siso boundary metric written above 3*DELTA");
+
+  a_nii_write_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) nii_wr_valid |-> nii_rule_kept(
+      $past(beta_end), nii_wr_data, lane_active
+  ))
+  else $error("siso boundary metric not normalized and limited from the window end metrics");
 
   // HALF AND JOB BOUNDARIES
   a_quiet_half_start :
