@@ -238,6 +238,19 @@ Boundary metrics
    ``M`` and ``W`` are. The step-0 row is therefore double-buffered by the
    parity of ``h >> 1``.
 
+   Every backward metric vector is normalized and limited before it is written
+   to the boundary metric store. With ``m`` the smallest metric of the vector,
+   found by modular compare, state ``s`` is stored as
+   ``min((beta(s) - m) mod 2^(LLR_WIDTH+4), 3*DELTA)``, so stored values lie in
+   ``0 .. 3*DELTA`` (282 by default). A backward recursion that starts from
+   stored values therefore sees a candidate spread of at most ``5*DELTA`` in its
+   first compare, also after a last window of two trellis steps
+   (``M mod W = 2``), whose end metrics the three-step argument does not
+   bound.
+   The outputs depend only on metric differences, so the normalization changes
+   no output, and the limit changes outputs only where a stored vector spreads
+   past ``3*DELTA``. Forward lane-end metrics and tail metrics are not limited.
+
 Tail metrics
    The tail unit runs three radix-2 backward steps from
    ``beta[K+3] = [0, IMPOSSIBLE, ...]`` over the code's three tail pairs, with
