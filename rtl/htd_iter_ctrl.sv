@@ -33,7 +33,10 @@ module htd_iter_ctrl
     output logic      ctrl_dp_flush,
 
     // UNIT STATUS
+    // verilator lint_off UNUSEDSIGNAL
+    // Read only by the bound checker.
     input logic agu_ctrl_ready,
+    // verilator lint_on UNUSEDSIGNAL
     input logic crc_ctrl_ready,
     input logic ext_ctrl_half_done,
     input logic ext_ctrl_agree,
@@ -54,9 +57,8 @@ module htd_iter_ctrl
 );
 
 
-  typedef enum logic [2:0] {
+  typedef enum logic {
     STATE_IDLE,
-    STATE_HALF_START,
     STATE_HALF_RUN
   } state_e;
 
@@ -186,12 +188,11 @@ module htd_iter_ctrl
   assign decide_fire = result_ready && !job_aborted && (stop_crc || stop_agree || stop_limit);
   assign continue_fire = result_ready && !job_aborted && !(stop_crc || stop_agree || stop_limit);
 
-  assign half_next = (state_q == STATE_HALF_RUN) ? half_q + 1'b1 : half_q;
   // A new job issues its first half in its start cycle, so a job switch costs
-  // no more than a half switch.
-  assign half_start_fire = job_start_fire
-                           || (!job_aborted && (agu_ctrl_ready || !half_next[0])
-                               && ((state_q == STATE_HALF_START) || continue_fire));
+  // no more than a half switch. The AGU setup of the job is over long before
+  // half 0 ends, so an interleaved half never waits for it.
+  assign half_next = half_q + 1'b1;
+  assign half_start_fire = job_start_fire || continue_fire;
   assign half_start_index = job_start_fire ? '0 : half_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,16 +216,6 @@ module htd_iter_ctrl
           end
         end
 
-        STATE_HALF_START: begin
-          if (abort_fire) begin
-            state_q <= STATE_IDLE;
-          end else if (half_start_fire) begin
-            state_q <= STATE_HALF_RUN;
-            done_seen_q <= 1'b0;
-            crc_seen_q <= 1'b0;
-          end
-        end
-
         STATE_HALF_RUN: begin
           if (decide_fire && job_start_fire) begin
             alloc_buf_q <= !alloc_buf_q;
@@ -237,9 +228,6 @@ module htd_iter_ctrl
             half_q <= half_next;
             done_seen_q <= 1'b0;
             crc_seen_q <= 1'b0;
-            if (!half_start_fire) begin
-              state_q <= STATE_HALF_START;
-            end
           end else begin
             if (ext_ctrl_half_done) begin
               done_seen_q <= 1'b1;

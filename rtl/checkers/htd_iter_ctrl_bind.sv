@@ -10,6 +10,7 @@ bind htd_iter_ctrl htd_iter_ctrl_checker u_iter_ctrl_checker (
     .ctrl_half_cfg         (ctrl_half_cfg),
     .ctrl_half_start       (ctrl_half_start),
     .ctrl_dp_flush         (ctrl_dp_flush),
+    .agu_ctrl_ready        (agu_ctrl_ready),
     .ext_ctrl_half_done    (ext_ctrl_half_done),
     .ctrl_regs_decide_valid(ctrl_regs_decide_valid),
     .ext_buf_state         (ext_buf_state),

@@ -14,6 +14,7 @@ module htd_iter_ctrl_checker
     input half_cfg_t                   ctrl_half_cfg,
     input logic                        ctrl_half_start,
     input logic                        ctrl_dp_flush,
+    input logic                        agu_ctrl_ready,
     input logic                        ext_ctrl_half_done,
     input logic                        ctrl_regs_decide_valid,
     input hd_state_e [NUM_HD_BUFS-1:0] ext_buf_state,
@@ -58,6 +59,11 @@ module htd_iter_ctrl_checker
 
   decide_once_a :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_regs_decide_valid |-> !decided_q);
+
+  // The controller does not wait for the AGU setup, which ends before half 0 does.
+  interleaved_half_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_half_start && ctrl_half_cfg.interleaved |-> agu_ctrl_ready);
 
   no_half_after_decision_a :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_half_start && !ctrl_job_start |-> !decided_q);
