@@ -3,9 +3,11 @@ BUILD ?= $(ROOT)/build/agu_perm/formal
 
 .PHONY: formal clean
 
-# Bounded proof of 30 cycles: reset, job setup and one full half of 8 steps
-# through the read crossbar, the loopback and the write crossbar, plus a
-# cover run that shows the last write-back of an interleaved half is reached.
+# Bounded proof of 34 cycles, then a cover run that reaches the last write-back
+# of a complete interleaved half after the job setup (cycle 26) and after a
+# flush in the middle of an interleaved half (cycle 33). The proof also ties
+# the ready, issue and write-back times to the control inputs alone, so both
+# points are reached for every (f1, f2).
 formal:
 	@mkdir -p $(BUILD)
 	sby -f -d $(BUILD)/prove perm_net.sby prove

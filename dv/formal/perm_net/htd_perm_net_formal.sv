@@ -16,6 +16,7 @@ module htd_perm_net_formal
   localparam int unsigned CODE_SEG = 16;
   localparam int unsigned CODE_STEPS = 8;
   localparam int unsigned LOOP_DELAY = 2 * READ_LATENCY + 1;  // issue to write-back
+  localparam int unsigned SETUP_CYCLES = LANE_WIDTH + 4;  // agu_ctrl_ready low after the job start
 
   typedef logic [5:0] position_t;
 
@@ -128,6 +129,45 @@ module htd_perm_net_formal
     loop_interleaved_q <= {loop_interleaved_q[LOOP_DELAY-1:1], half_interleaved_q};
   end
 
+  // TIMING REFERENCE
+  // Ready, issue and write-back times follow from the control inputs alone, which makes the
+  // cover traces below valid for every (f1, f2).
+  logic [2:0] setup_left_q;
+  logic [3:0] issue_left_q;  // start delay and steps still to issue
+  logic issue_expected;
+  logic flushed_q;
+  logic flushed_mid_q;  // an interleaved half was flushed with half of its steps issued
+
+  assign issue_expected = (issue_left_q != '0) && (issue_left_q <= 4'(CODE_STEPS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_left_q <= '0;
+      issue_left_q <= '0;
+      flushed_q <= 1'b0;
+      flushed_mid_q <= 1'b0;
+    end else begin
+      if (job_start) begin
+        setup_left_q <= 3'(SETUP_CYCLES);
+      end else if (setup_left_q != '0) begin
+        setup_left_q <= setup_left_q - 1'b1;
+      end
+      if (half_start) begin
+        issue_left_q <= 4'(CODE_STEPS + 1);
+      end else if (flush) begin
+        issue_left_q <= '0;
+      end else if (issue_left_q != '0) begin
+        issue_left_q <= issue_left_q - 1'b1;
+      end
+      if (flush) begin
+        flushed_q <= 1'b1;
+      end
+      if (flush && half_busy_q && half_interleaved_q && (step_q == 3'(CODE_STEPS / 2))) begin
+        flushed_mid_q <= 1'b1;
+      end
+    end
+  end
+
   // UNITS
   htd_qpp_agu u_qpp_agu (
       .clk            (clk),
@@ -183,6 +223,14 @@ module htd_perm_net_formal
         siso_out.lane[lane].even <= lanes_read.lane[lane].even;
         siso_out.lane[lane].odd  <= lanes_read.lane[lane].odd;
       end
+    end
+  end
+
+  // TIMING PROPERTIES
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (agu_ready == (setup_left_q == '0));
+      assert (agu_issue.valid == issue_expected);
     end
   end
 
@@ -245,6 +293,7 @@ module htd_perm_net_formal
     if (rst_n) begin
       assert (write_back.valid == loop_valid_q[LOOP_DELAY]);
       if (write_back.valid) begin
+        assert (write_back.last == (loop_step_q[LOOP_DELAY] == 3'(CODE_STEPS - 1)));
         assert (write_back.row_even < row_t'(CODE_STEPS));
         assert (write_back.row_odd < row_t'(CODE_STEPS));
         assert ({write_back.row_even[2:0], 1'b0} == (lane_position(
@@ -266,9 +315,12 @@ module htd_perm_net_formal
   end
 
   // REACHABILITY
+  // Last write-back of a complete interleaved half, first straight after the job setup, then
+  // after a flush in the middle of an interleaved half.
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      cover (write_back.valid && write_back.last && loop_interleaved_q[LOOP_DELAY]);
+      cover (write_back.valid && write_back.last && loop_interleaved_q[LOOP_DELAY] && !flushed_q);
+      cover (write_back.valid && write_back.last && loop_interleaved_q[LOOP_DELAY] && flushed_mid_q);
     end
   end
 

@@ -5,7 +5,7 @@ reach
 [options]
 prove: mode bmc
 reach: mode cover
-depth 30
+depth 34
 
 [engines]
 smtbmc yices
