@@ -201,22 +201,45 @@ Recursions
    steps.
 
 State metric width
-   Metrics are stored modulo ``2^(LLR_WIDTH+4)``, are never normalized, and are
-   compared by the sign of their modular difference. Per radix-2 step the cost spread among branches is
-   at most ``DELTA = (2^LLR_WIDTH - 1) + CHAN_MAX`` (94 by default). Every state
-   can be reached from every other in three steps, so state metrics of one step
-   differ by at most ``3*DELTA`` once three steps have passed from any
-   initialisation, and the four candidates of a radix-4 compare differ by at
-   most ``5*DELTA`` (470), which is below ``2^(LLR_WIDTH+3)`` (512) for every
-   width.
+   Metrics are stored modulo ``2^(LLR_WIDTH+4)``, are never normalized, and
+   are compared by the sign of their modular difference. This compare picks
+   the true minimum when the four candidates of a radix-4 compare differ by
+   less than ``2^(LLR_WIDTH+3)``. If that holds at every compare, each
+   recursion computes its unbounded values from its start vector, modulo
+   ``2^(LLR_WIDTH+4)``. The branch costs of one radix-2 step differ by at most
+   ``DELTA = (2^LLR_WIDTH - 1) + CHAN_MAX`` (94 by default).
+
+   We keep every candidate spread within ``5*DELTA`` (470 by default), which
+   is below ``2^(LLR_WIDTH+3)`` at every width.
+
+   - Every state can be reached from every other in three trellis steps, so
+     three steps after any start the state metrics differ by at most
+     ``3*DELTA``. From the third compare of a window on, the candidates differ
+     by at most ``3*DELTA + 2*DELTA``.
+   - The first two compares of a window depend on its start vector. This is a
+     stored backward vector (limited to ``3*DELTA`` above its minimum), the
+     previous lane's final forward metrics (within ``3*DELTA`` by the point
+     above), all zero, the tail metrics, or the known state on lane 0. Adding
+     ``2*DELTA`` per compare would give ``7*DELTA`` at the second compare, but
+     all branches of a step share its two costs, and the largest spread from a
+     ``3*DELTA`` start is 439 at the default width.
+
+   ``make formal`` proves these bounds with z3 (``dv/formal/metric_bound``)
+   for ``LLR_WIDTH`` 5 to 8 and both recursions. It checks the first and the
+   second compare from every kind of start, the three-step bound, and the
+   compares of the tail unit. Windows are even and 2 to ``W`` trellis steps
+   long, so every window, including the last window of a lane and the window
+   that starts from the tail metrics, is covered by these checks.
 
 Impossible state
    Where a start or end state is known, the other states start at
-   ``IMPOSSIBLE = 2^(LLR_WIDTH+3) - 1 - 4*DELTA`` (135 by default) and the known
-   state at 0. After one radix-4 step the spread is at most
-   ``IMPOSSIBLE + 2*DELTA``, so the second compare sees at most
-   ``IMPOSSIBLE + 4*DELTA = 2^(LLR_WIDTH+3) - 1``. This is the largest value that
-   keeps the bound.
+   ``IMPOSSIBLE = 2^(LLR_WIDTH+3) - 1 - 4*DELTA`` (135 by default) and the
+   known state at 0. Adding ``2*DELTA`` per compare to this start gives
+   ``IMPOSSIBLE + 4*DELTA = 2^(LLR_WIDTH+3) - 1`` at the second compare, which
+   sets the value. The proof shows that the forward start of lane 0 stays
+   within ``IMPOSSIBLE + 2*DELTA`` at its first compare and within
+   ``5*DELTA`` at its second, and that the three radix-2 compares of the tail
+   unit stay below ``2^(LLR_WIDTH+3)``.
 
 Boundary metrics
    Lane 0 starts every half with ``alpha[0] = [0, IMPOSSIBLE, ...]``. Lane

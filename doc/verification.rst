@@ -362,3 +362,55 @@ current timing never takes, or an arm that the tool does not count.
    * - ``htd_siso.sv`` 62 to 65, ``htd_siso_llr.sv`` 77 to 80
      - Saturation arms that end in ``return``
      - Not counted by Verilator
+
+Formal proofs
+-------------
+
+``make formal`` runs the ``formal`` target of every folder under
+``dv/formal``. A failed or undecided proof, and a cover that is not reached,
+fail the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folder
+     - Method
+     - Result
+   * - ``perm_net``
+     - SymbiYosys, bounded model check of 34 cycles, then cover
+     - At K=64 and P=4, for every odd ``f1`` and even ``f2``, every issue has
+       distinct banks and the QPP positions, every lane reads its own
+       positions, and every bank gets back the entry it gave. The cover
+       reaches the last write-back of a complete interleaved half at cycle
+       26, and after a flush in the middle of an interleaved half at cycle 33.
+   * - ``queue``
+     - SymbiYosys, k-induction of depth 6, then cover
+     - No job is lost or duplicated by the job ring, on its own and through
+       the completion FIFO
+   * - ``metric_bound``
+     - z3, linear integer arithmetic
+     - Candidate spread of the state metric compares, as given under
+       "State metric width" in ``doc/microarchitecture.rst``, for
+       ``LLR_WIDTH`` 5 to 8
+
+Cycles count from reset. The network harness starts the job at cycle 2, the
+AGU is ready at cycle 9, and a half started then has its last write-back at
+cycle 26. The flush case needs more. The harness flushes an interleaved half
+with four of its eight steps issued, starts the next half one cycle later, and
+sees its last write-back at cycle 33, so a depth of 30 would miss it. The model check
+asserts that ``agu_ctrl_ready``, the issue valid and the write-back ``last``
+follow counters driven only by the harness's control inputs. The cover traces
+were found with ``f1`` and ``f2`` free, and these assertions make the same
+input sequence reach both points for every pair.
+
+The ``metric_bound`` queries are written into the build folder by
+``dv/formal/metric_bound/metric_bound.py``. Each asserts that one compare
+exceeds a bound, and z3 must answer unsat. There are 19 per width. For both
+recursions they cover the first and the second compare of a window from a
+vector within ``3*DELTA`` of its minimum, from all zero, from the tail metrics
+(backward) and from the known state of lane 0 (forward). They also cover the
+``3*DELTA`` spread three steps after any vector, the compare that follows it,
+and the three compares of the tail unit. Six more queries at the default width
+show that the first two compares from a ``3*DELTA`` start never exceed 439 and
+that the first compare reaches it (z3 answers sat), so the encoding is not
+vacuous.
