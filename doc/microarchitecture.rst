@@ -377,10 +377,11 @@ Job and half configuration
    the current one decodes and presents it on ``ctrl_next_cfg`` with a
    ``ctrl_next_setup`` pulse. The CRC unit prepares that job's constants in the
    background and shows ``crc_ctrl_ready`` when they are done, and the next job
-   starts only then. The AGU computes its QPP constants after
-   ``ctrl_job_start`` and shows ``agu_ctrl_ready``, which only the first
-   interleaved half waits for, so a job switch costs no more than a half
-   switch.
+   starts only then, so a job switch costs no more than a half switch. The AGU
+   sets up its QPP constants in ``LANE_WIDTH + 4`` cycles after
+   ``ctrl_job_start`` and shows ``agu_ctrl_ready``. This ends long before half
+   0 does, so the controller never waits for it, and its checker asserts it at
+   every interleaved half start.
    ``ctrl_dp_flush`` clears every valid bit and window state in the AGU,
    network, SISOs, extrinsic write path and live CRC.
 

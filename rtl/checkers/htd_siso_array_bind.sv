@@ -19,7 +19,6 @@ bind htd_siso_array htd_siso_array_checker u_siso_array_checker (
     .pend_valid      (pend_valid_q),
     .pend_step       (pend_step_q),
     .fwd_valid       (fwd_valid_s3),
-    .fwd_step        (fwd_step_s3),
     .bwd_valid       (bwd_valid_s3),
     .fwd_spread_ok   (fwd_spread_ok),
     .fwd_select_ok   (fwd_select_ok),

@@ -27,7 +27,6 @@ module htd_siso_array_checker
     input logic pend_valid,
     input step_t pend_step,
     input logic fwd_valid,  // forward recursion step
-    input step_t fwd_step,
     input logic bwd_valid,  // backward recursion step
     input logic [NUM_SISO-1:0] fwd_spread_ok,
     input logic [NUM_SISO-1:0] fwd_select_ok,
@@ -133,17 +132,6 @@ module htd_siso_array_checker
     end
   end
 
-  // The first two forward steps of lane 0 start from the known state, where the spread bound is
-  // IMPOSSIBLE + 4*DELTA instead of 5*DELTA.
-  logic [NUM_SISO-1:0] fwd_spread_exempt;
-
-  always_comb begin
-    fwd_spread_exempt = ~lane_active;
-    if (fwd_step < step_t'(2)) begin
-      fwd_spread_exempt[0] = 1'b1;
-    end
-  end
-
   // STEP INPUT
   a_in_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_dp_flush)
@@ -243,7 +231,7 @@ module htd_siso_array_checker
 
   a_fwd_spread :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fwd_valid |-> &(fwd_spread_ok | fwd_spread_exempt))
+    fwd_valid |-> &(fwd_spread_ok | ~lane_active))
   else $error("siso forward candidate spread above 5*DELTA");
 
   a_bwd_spread :
