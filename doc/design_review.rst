@@ -129,6 +129,20 @@ or run that covers it. Test names refer to the top-level testbench
      - The output TUSER carries a start-of-packet bit, and a receiver discards
        an unfinished packet when it sees it.
      - ``reset_mid_traffic``
+   * - A lane's last window of two trellis steps (``M mod W = 2``, for example
+       K=544 at 16 SISOs) stores backward metrics only two steps from the
+       lane-boundary value. Their spread is not bounded by the three-step
+       argument, so the next half's compares in the window before could pass
+       the range of modulo metrics.
+     - Data corruption
+     - Every backward vector is normalized to its minimum and limited to
+       ``3*DELTA`` before it is written to the boundary metric store. A z3
+       proof bounds the first two compares of every window from every kind of
+       start, and the three-step argument the rest.
+     - ``make formal`` (``dv/formal/metric_bound``), model bound sweep over
+       every legal K at every (S, W), ``bound_two_step_window`` at three
+       builds, SISO checker on every compare and every store write, SISO unit
+       testbench limit check
    * - Two jobs with different tags are aborted before their packets. The
        stale packet of one is dropped, which ends the reservation of the other
        tag as well, so the other tag is accepted again and its stale packet is

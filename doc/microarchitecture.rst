@@ -201,8 +201,8 @@ Recursions
    steps.
 
 State metric width
-   Metrics are stored modulo ``2^(LLR_WIDTH+4)``, are never normalized, and
-   are compared by the sign of their modular difference. This compare picks
+   Metrics are held modulo ``2^(LLR_WIDTH+4)``, are not normalized inside a
+   recursion, and are compared by the sign of their modular difference. This compare picks
    the true minimum when the four candidates of a radix-4 compare differ by
    less than ``2^(LLR_WIDTH+3)``. If that holds at every compare, each
    recursion computes its unbounded values from its start vector, modulo
