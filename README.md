@@ -62,7 +62,7 @@ The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with SymbiYosys and eqy, Verible, g++ and make.
 
 ```
-make -j8 lint elab test test-params formal mutants
+make -j8 lint elab test test-params test-macros formal coverage mutants JOBS=2
 ```
 
 This is what CI runs (`.ci/run`).
