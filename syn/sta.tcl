@@ -16,7 +16,9 @@ set macros 0
 set flops 0
 set latches 0
 set unit_regs [dict create]
-set block_counts [dict create]
+set block_cells [dict create]
+set block_flops [dict create]
+set block_macros [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   set master [[$inst getMaster] getName]
   incr instances
@@ -34,9 +36,11 @@ foreach inst [[ord::get_db_block] getInsts] {
     lappend blocks [join [lrange $path 0 1] .]
   }
   foreach block $blocks {
-    dict incr block_counts "$block cells"
-    if {$kind ne "cells"} {
-      dict incr block_counts "$block $kind"
+    dict incr block_cells $block
+    if {$kind eq "flops"} {
+      dict incr block_flops $block
+    } elseif {$kind eq "macros"} {
+      dict incr block_macros $block
     }
   }
 
@@ -144,20 +148,21 @@ foreach unit [lsort [dict keys $unit_regs]] {
 }
 
 # BLOCK BREAKDOWN
-set block_names [lsort -unique [lmap key [dict keys $block_counts] {lindex $key 0}]]
-foreach block $block_names {
-  if {[dict get $block_counts "$block cells"] < 100} {
+foreach block [lsort [dict keys $block_cells]] {
+  set cells [dict get $block_cells $block]
+  if {$cells < 100} {
     continue
   }
-  set counts {}
-  foreach kind {cells flops macros} {
-    if {[dict exists $block_counts "$block $kind"]} {
-      lappend counts [dict get $block_counts "$block $kind"]
-    } else {
-      lappend counts 0
-    }
+  set block_flop_count 0
+  if {[dict exists $block_flops $block]} {
+    set block_flop_count [dict get $block_flops $block]
   }
-  puts $out [format "block %s cells %d flops %d macros %d" [string map {" " "_"} $block] {*}$counts]
+  set block_macro_count 0
+  if {[dict exists $block_macros $block]} {
+    set block_macro_count [dict get $block_macros $block]
+  }
+  puts $out [format "block %s cells %d flops %d macros %d" [string map {" " "_"} $block] $cells \
+    $block_flop_count $block_macro_count]
 }
 puts $out "end"
 close $out
