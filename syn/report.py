@@ -17,7 +17,7 @@ STA_NUMBER = re.compile(
 STA_PATH = re.compile(
     r"^(path \d+|unit \S+) slack (\S+) arrival (\S+) levels (\d+) from (\S+) to (\S+)$")
 STA_NO_PATH = re.compile(r"^unit \S+ none$")
-STA_BLOCK = re.compile(r"^block (\S+) cells (\d+) flops (\d+) macros (\d+)$")
+STA_BLOCK = re.compile(r"^block (\S+) flops (\d+) macros (\d+)$")
 
 
 class ReportError(Exception):
@@ -148,9 +148,9 @@ def main():
     for label, path_slack, arrival, levels, start, end in paths:
         if label.startswith("unit"):
             print(f"  {label.split()[1]:<16}{path_slack:9.1f} {arrival:8.1f} {levels:4d}  {start} -> {end}")
-    print("cells, flops and macros per block:")
-    for name, block_cells, block_flops, block_macros in blocks:
-        print(f"  {name:<40}{block_cells:9d} {block_flops:8d} {block_macros:4d}")
+    print("flops and macros per block:")
+    for name, block_flops, block_macros in blocks:
+        print(f"  {name:<40}{block_flops:8d} {block_macros:4d}")
     return 0 if slack >= 0 else 2
 
 

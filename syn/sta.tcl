@@ -16,7 +16,6 @@ set macros 0
 set flops 0
 set latches 0
 set unit_regs [dict create]
-set block_cells [dict create]
 set block_flops [dict create]
 set block_macros [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
@@ -29,14 +28,14 @@ foreach inst [[ord::get_db_block] getInsts] {
     set kind flops
   }
 
-  # Per-block counts, at the top units and one level below
+  # Per-block counts, at the top units and one level below. Yosys names the combinational cells
+  # of a flattened design without their hierarchy, so only flops and macros can be placed.
   set path [split [$inst getName] .]
   set blocks [list [lindex $path 0]]
   if {[llength $path] > 2} {
     lappend blocks [join [lrange $path 0 1] .]
   }
   foreach block $blocks {
-    dict incr block_cells $block
     if {$kind eq "flops"} {
       dict incr block_flops $block
     } elseif {$kind eq "macros"} {
@@ -148,11 +147,7 @@ foreach unit [lsort [dict keys $unit_regs]] {
 }
 
 # BLOCK BREAKDOWN
-foreach block [lsort [dict keys $block_cells]] {
-  set cells [dict get $block_cells $block]
-  if {$cells < 100} {
-    continue
-  }
+foreach block [lsort -unique [concat [dict keys $block_flops] [dict keys $block_macros]]] {
   set block_flop_count 0
   if {[dict exists $block_flops $block]} {
     set block_flop_count [dict get $block_flops $block]
@@ -161,7 +156,10 @@ foreach block [lsort [dict keys $block_cells]] {
   if {[dict exists $block_macros $block]} {
     set block_macro_count [dict get $block_macros $block]
   }
-  puts $out [format "block %s cells %d flops %d macros %d" [string map {" " "_"} $block] $cells \
+  if {$block_flop_count + $block_macro_count < 50} {
+    continue
+  }
+  puts $out [format "block %s flops %d macros %d" [string map {" " "_"} $block] \
     $block_flop_count $block_macro_count]
 }
 puts $out "end"
