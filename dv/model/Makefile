@@ -14,6 +14,11 @@ TEST_SOURCES := $(wildcard $(MODEL_DIR)/tests/*.cpp)
 TEST_BINARY := $(BUILD)/model_tests
 PERF_BINARY := $(BUILD)/model_perf
 
+# The perf program gets its own faster build of the library
+PERF_CXXFLAGS ?= -std=c++17 -O3 -Wall -Wextra -Wpedantic -pthread
+PERF_OBJECTS := $(addprefix $(BUILD)/perf/,$(SOURCES:.cpp=.o))
+PERF_ARGS ?=
+
 .PHONY: all lib test perf clean
 
 all: lib
@@ -33,13 +38,22 @@ $(LIBRARY): $(OBJECTS)
 $(TEST_BINARY): $(TEST_SOURCES) $(wildcard $(MODEL_DIR)/tests/*.h) $(LIBRARY)
 	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) $(TEST_SOURCES) $(LIBRARY) -o $@
 
-$(PERF_BINARY): $(MODEL_DIR)/perf/perf.cpp $(LIBRARY)
-	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) $< $(LIBRARY) -o $@
+$(BUILD)/perf:
+	mkdir -p $@
+
+$(BUILD)/perf/%.o: $(MODEL_DIR)/%.cpp $(HEADER) | $(BUILD)/perf
+	$(CXX) $(PERF_CXXFLAGS) -I$(MODEL_DIR) -c $< -o $@
+
+$(PERF_BINARY): $(MODEL_DIR)/perf/perf.cpp $(PERF_OBJECTS)
+	$(CXX) $(PERF_CXXFLAGS) -I$(MODEL_DIR) $< $(PERF_OBJECTS) -o $@
 
 test: $(TEST_BINARY)
 	$(TEST_BINARY)
 
+# PERF_ARGS runs the program after the build, for example
+# make perf PERF_ARGS="--k 1024 --start 0.8 --threads 3"
 perf: $(PERF_BINARY)
+	$(if $(strip $(PERF_ARGS)),$(PERF_BINARY) $(PERF_ARGS))
 
 clean:
 	rm -rf $(BUILD)

@@ -53,6 +53,20 @@ int saturate(int value, int limit) { return std::max(-limit, std::min(limit, val
 
 int64_t floor_div4(int64_t value) { return value >= 0 ? value / 4 : -((-value + 3) / 4); }
 
+int64_t scale_extrinsic(int64_t value, int rounding) {
+  const int64_t magnitude = value < 0 ? -value : value;
+  switch (rounding) {
+    case ROUND_HALF_AWAY:
+      return value < 0 ? -((3 * magnitude + 2) / 4) : (3 * magnitude + 2) / 4;
+    case ROUND_FLOOR:
+      return floor_div4(3 * value);
+    case ROUND_TO_ZERO:
+      return value < 0 ? -(3 * magnitude / 4) : 3 * magnitude / 4;
+    default:
+      return floor_div4(3 * value + 2);
+  }
+}
+
 // Costs of the 16 branch codes of one radix-4 step
 void branch_costs(const int* inputs, int64_t* cost) {
   const int a0 = inputs[0], p0 = inputs[1], a1 = inputs[2], p1 = inputs[3];
@@ -68,6 +82,12 @@ void branch_costs(const int* inputs, int64_t* cost) {
 SisoArrayModel::SisoArrayModel(const Config& config) : config_(config) {
   check_config(config);
   numerics_ = numerics(config);
+  if (config.options.ext_fraction_bits < 0 || config.options.ext_fraction_bits > 8) {
+    throw std::invalid_argument("ext_fraction_bits must be 0 to 8");
+  }
+  if (config.options.ext_max < 1 || config.options.ext_max > UNBOUNDED) {
+    throw std::invalid_argument("ext_max must be 1 to UNBOUNDED");
+  }
   alpha_rows_.resize(static_cast<size_t>(config.window_len / 2) * STATES);
   step_inputs_.resize(static_cast<size_t>(config.window_len / 2) * 4);
 }
@@ -105,26 +125,31 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     throw std::invalid_argument("boundary state does not belong to this job");
   }
 
+  // Study options scale every metric by 2^ext_fraction_bits
+  const NumericsOptions& options = config_.options;
+  const int unit = 1 << options.ext_fraction_bits;
+  const int64_t far_cost = int64_t{1} << 40;
+
   const int chan_max = numerics_.chan_max;
-  const int sum_max = numerics_.apri_sum_max;
-  const int ext_max = numerics_.ext_max;
-  const int64_t impossible = numerics_.impossible;
-  const int64_t compare_limit = int64_t{1} << (numerics_.metric_width - 1);
-  const int64_t lambda_limit = int64_t{1} << (numerics_.lambda_width - 1);
+  const int sum_max = numerics_.apri_sum_max * unit;
+  const int ext_max = options.ext_max * unit;
+  const int64_t impossible = options.finite_impossible ? numerics_.impossible * unit : far_cost;
+  const int64_t tail_impossible = options.tail_impossible ? impossible : far_cost;
+  const int64_t compare_limit = (int64_t{1} << (numerics_.metric_width - 1)) * unit;
+  const int64_t lambda_limit = (int64_t{1} << (numerics_.lambda_width - 1)) * unit;
 
   new_end_alpha_.assign(static_cast<size_t>(lanes) * STATES, 0);
   new_window_beta_.assign(static_cast<size_t>(lanes) * num_windows * STATES, 0);
 
-  auto apri_sum = [&](int j) {
-    return saturate(saturate(request.sys[j], chan_max) + request.apri[j], sum_max);
-  };
+  auto raw_sum = [&](int j) { return saturate(request.sys[j], chan_max) * unit + request.apri[j]; };
+  auto apri_sum = [&](int j) { return options.saturate_apri ? saturate(raw_sum(j), sum_max) : raw_sum(j); };
 
   // Tail metrics, three radix-2 backward steps over both branches of every state
   int64_t tail_beta[STATES];
-  for (int s = 0; s < STATES; ++s) tail_beta[s] = s == 0 ? 0 : impossible;
+  for (int s = 0; s < STATES; ++s) tail_beta[s] = s == 0 ? 0 : tail_impossible;
   for (int step = 2; step >= 0; --step) {
-    const int x = saturate(request.tail[2 * step], chan_max);
-    const int z = saturate(request.tail[2 * step + 1], chan_max);
+    const int x = saturate(request.tail[2 * step], chan_max) * unit;
+    const int z = saturate(request.tail[2 * step + 1], chan_max) * unit;
     int64_t previous[STATES];
     for (int s = 0; s < STATES; ++s) {
       int64_t best = 0;
@@ -165,9 +190,9 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
         int* inputs = &step_inputs_[static_cast<size_t>(t - first_step) * 4];
         const int j0 = base + 2 * t;
         inputs[0] = apri_sum(j0);
-        inputs[1] = saturate(request.par[j0], chan_max);
+        inputs[1] = saturate(request.par[j0], chan_max) * unit;
         inputs[2] = apri_sum(j0 + 1);
-        inputs[3] = saturate(request.par[j0 + 1], chan_max);
+        inputs[3] = saturate(request.par[j0 + 1], chan_max) * unit;
         branch_costs(inputs, cost);
 
         for (int target = 0; target < STATES; ++target) {
@@ -231,8 +256,8 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
           const int j = base + 2 * t + b;
           const int64_t lambda = best[b][1] - best[b][0];
           if (lambda < -lambda_limit || lambda >= lambda_limit) ++range_violations_;
-          int64_t extrinsic = lambda - inputs[2 * b];
-          if (!request.scale_off) extrinsic = floor_div4(3 * extrinsic + 2);
+          int64_t extrinsic = lambda - (options.extrinsic_from_sum ? raw_sum(j) : inputs[2 * b]);
+          if (!request.scale_off) extrinsic = scale_extrinsic(extrinsic, options.ext_rounding);
           ext[j] = static_cast<int>(std::max<int64_t>(-ext_max, std::min<int64_t>(ext_max, extrinsic)));
           hard[j] = lambda < 0 ? 1 : 0;
           if (lambda_out) lambda_out[j] = static_cast<int>(lambda);

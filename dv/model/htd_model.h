@@ -8,10 +8,32 @@ namespace htd_model {
 
 // BUILD CONFIGURATION AND DERIVED NUMERICS
 
+// Departures from the RTL numerics, used by the coding-performance runs.
+// The defaults give the RTL decoder.
+enum ExtRounding {
+  ROUND_HALF_UP = 0,    // (3*Le + 2) >>> 2
+  ROUND_HALF_AWAY = 1,  // sign(Le) * ((3*|Le| + 2) >> 2)
+  ROUND_FLOOR = 2,      // (3*Le) >>> 2
+  ROUND_TO_ZERO = 3     // sign(Le) * ((3*|Le|) >> 2)
+};
+
+constexpr int UNBOUNDED = 1 << 20;  // saturation limit that is never reached
+
+struct NumericsOptions {
+  bool saturate_apri = true;          // A = sat(sys + La), else A = sys + La
+  bool extrinsic_from_sum = false;    // Le = Lambda - (sys + La), never the saturated A
+  int ext_max = 127;                  // extrinsic saturation, UNBOUNDED for none
+  int ext_fraction_bits = 0;          // extra LSBs kept on La, Le and the metrics
+  int ext_rounding = ROUND_HALF_UP;   // rounding of the 0.75 scaling
+  bool finite_impossible = true;      // IMPOSSIBLE start metrics, else far beyond any path
+  bool tail_impossible = true;        // tail start at IMPOSSIBLE, else far beyond any path
+};
+
 struct Config {
   int num_siso = 16;    // S: 1, 2, 4, 8 or 16
   int window_len = 32;  // W in trellis steps, any even value (build uses 16, 32, 64)
   int llr_width = 6;    // 5 to 8
+  NumericsOptions options;
 };
 
 struct Numerics {
