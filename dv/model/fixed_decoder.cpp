@@ -88,6 +88,9 @@ SisoArrayModel::SisoArrayModel(const Config& config) : config_(config) {
   if (config.options.ext_max < 1 || config.options.ext_max > UNBOUNDED) {
     throw std::invalid_argument("ext_max must be 1 to UNBOUNDED");
   }
+  if (config.options.acquisition_len < 2 || config.options.acquisition_len % 2 != 0) {
+    throw std::invalid_argument("acquisition_len must be even and positive");
+  }
   alpha_rows_.resize(static_cast<size_t>(config.window_len / 2) * STATES);
   step_inputs_.resize(static_cast<size_t>(config.window_len / 2) * 4);
 }
@@ -164,6 +167,83 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
   }
 
   int64_t cost[16];
+
+  // First-half boundary values other than zero
+  const bool first_values = first_of_code && options.first_boundary != FIRST_ZERO;
+  if (first_values) {
+    const int total_steps = k / 2;
+    auto step_costs = [&](int g) {
+      const int in[4] = {apri_sum(2 * g), saturate(request.par[2 * g], chan_max) * unit, apri_sum(2 * g + 1),
+                         saturate(request.par[2 * g + 1], chan_max) * unit};
+      branch_costs(in, cost);
+    };
+    auto forward = [&](int64_t* metrics, int from, int to) {
+      for (int g = from; g < to; ++g) {
+        step_costs(g);
+        int64_t next[STATES];
+        for (int target = 0; target < STATES; ++target) {
+          next[target] = INT64_MAX;
+          for (int i = 0; i < 4; ++i) {
+            next[target] = std::min(next[target], metrics[trellis.pred_state[target][i]] + cost[trellis.pred_code[target][i]]);
+          }
+        }
+        std::copy(next, next + STATES, metrics);
+      }
+    };
+    auto backward = [&](int64_t* metrics, int from, int to) {
+      for (int g = from - 1; g >= to; --g) {
+        step_costs(g);
+        int64_t previous[STATES];
+        for (int s = 0; s < STATES; ++s) {
+          previous[s] = INT64_MAX;
+          for (int i = 0; i < 4; ++i) {
+            previous[s] = std::min(previous[s], metrics[trellis.succ_state[s][i]] + cost[trellis.succ_code[s][i]]);
+          }
+        }
+        std::copy(previous, previous + STATES, metrics);
+      }
+    };
+    auto start_alpha = [&](int64_t* metrics, int g) {
+      for (int s = 0; s < STATES; ++s) metrics[s] = g > 0 ? 0 : (s == 0 ? 0 : impossible);
+    };
+    auto start_beta = [&](int64_t* metrics, int g) {
+      for (int s = 0; s < STATES; ++s) metrics[s] = g < total_steps ? 0 : tail_beta[s];
+    };
+    const bool exact = options.first_boundary == FIRST_EXACT;
+    const int reach = options.acquisition_len / 2;
+
+    // Exact values come from one pass each way, acquired values from a short run per boundary
+    first_alpha_.assign(static_cast<size_t>(lanes) * STATES, 0);
+    int64_t running[STATES];
+    start_alpha(running, 0);
+    int position = 0;
+    for (int lane = 1; lane < lanes; ++lane) {
+      const int boundary = lane * radix4_steps;
+      if (!exact) {
+        position = std::max(0, boundary - reach);
+        start_alpha(running, position);
+      }
+      forward(running, position, boundary);
+      position = boundary;
+      std::copy(running, running + STATES, &first_alpha_[static_cast<size_t>(lane) * STATES]);
+    }
+    first_beta_.assign(static_cast<size_t>(lanes) * num_windows * STATES, 0);
+    start_beta(running, total_steps);
+    position = total_steps;
+    for (int lane = lanes - 1; lane >= 0; --lane) {
+      for (int w = num_windows - 1; w >= 0; --w) {
+        const int boundary = lane * radix4_steps + std::min((w + 1) * window_steps, radix4_steps);
+        if (!exact) {
+          position = std::min(total_steps, boundary + reach);
+          start_beta(running, position);
+        }
+        backward(running, position, boundary);
+        position = boundary;
+        std::copy(running, running + STATES, &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES]);
+      }
+    }
+  }
+
   for (int lane = 0; lane < lanes; ++lane) {
     const int base = lane * seg_len;
 
@@ -173,7 +253,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
       if (lane == 0) {
         alpha[s] = s == 0 ? 0 : impossible;
       } else if (first_of_code) {
-        alpha[s] = 0;
+        alpha[s] = first_values ? first_alpha_[static_cast<size_t>(lane) * STATES + s] : 0;
       } else {
         alpha[s] = state.lane_end_alpha[static_cast<size_t>(lane - 1) * STATES + s];
       }
@@ -214,6 +294,10 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
         std::copy(tail_beta, tail_beta + STATES, beta);
       } else if (first_of_code) {
         std::fill(beta, beta + STATES, 0);
+        if (first_values) {
+          const int64_t* stored = &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES];
+          std::copy(stored, stored + STATES, beta);
+        }
       } else if (!last_window) {
         const int64_t* stored = &state.window_beta[(static_cast<size_t>(lane) * num_windows + w + 1) * STATES];
         std::copy(stored, stored + STATES, beta);

@@ -17,6 +17,13 @@ enum ExtRounding {
   ROUND_TO_ZERO = 3     // sign(Le) * ((3*|Le|) >> 2)
 };
 
+// Boundary values of halves 0 and 1
+enum FirstBoundary {
+  FIRST_ZERO = 0,     // all zero
+  FIRST_EXACT = 1,    // from recursions over the whole block
+  FIRST_ACQUIRE = 2   // from recursions over acquisition_len steps beyond the boundary, started at zero
+};
+
 constexpr int UNBOUNDED = 1 << 20;  // saturation limit that is never reached
 
 struct NumericsOptions {
@@ -27,6 +34,8 @@ struct NumericsOptions {
   int ext_rounding = ROUND_HALF_UP;   // rounding of the 0.75 scaling
   bool finite_impossible = true;      // IMPOSSIBLE start metrics, else far beyond any path
   bool tail_impossible = true;        // tail start at IMPOSSIBLE, else far beyond any path
+  int first_boundary = FIRST_ZERO;
+  int acquisition_len = 32;           // trellis steps, even
 };
 
 struct Config {
@@ -261,6 +270,8 @@ class SisoArrayModel {
   std::vector<int> step_inputs_;
   std::vector<int64_t> new_end_alpha_;
   std::vector<int64_t> new_window_beta_;
+  std::vector<int64_t> first_alpha_;  // [lane][state]
+  std::vector<int64_t> first_beta_;   // [lane][window][state]
 };
 
 struct HalfOutput {

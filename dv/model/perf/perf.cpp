@@ -62,7 +62,9 @@ void usage() {
       "  --rounding R      0.75 rounding: half-up (default), half-away, floor, to-zero\n"
       "  --wide-metrics    start metrics far beyond any path cost instead of IMPOSSIBLE\n"
       "  --tail-exact      tail start far beyond any path cost instead of IMPOSSIBLE\n"
-      "  --ext-from-sum    Le = Lambda - (sys + La), never the saturated A\n");
+      "  --ext-from-sum    Le = Lambda - (sys + La), never the saturated A\n"
+      "  --first-exact     boundary values of halves 0 and 1 from whole-block recursions\n"
+      "  --first-acquire G boundary values of halves 0 and 1 from G-step recursions started at zero\n");
 }
 
 // Pairs of QPP parameters for the default block lengths
@@ -162,6 +164,11 @@ bool parse_variant_option(const std::string& arg, const std::function<const char
     numerics_options.tail_impossible = false;
   } else if (arg == "--tail-exact") {
     numerics_options.tail_impossible = false;
+  } else if (arg == "--first-exact") {
+    numerics_options.first_boundary = FIRST_EXACT;
+  } else if (arg == "--first-acquire") {
+    numerics_options.first_boundary = FIRST_ACQUIRE;
+    numerics_options.acquisition_len = std::atoi(value());
   } else if (arg == "--ext-from-sum") {
     numerics_options.extrinsic_from_sum = true;
   } else {
@@ -240,10 +247,10 @@ int main(int argc, char** argv) {
     const NumericsOptions& n = variant.config.options;
     std::printf(
         "variant %s: S=%d W=%d LLR_WIDTH=%d scale=%.3f apri_sat=%d ext_max=%d ext_frac_bits=%d rounding=%d "
-        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d\n",
+        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d first_boundary=%d acquisition_len=%d\n",
         variant.name.c_str(), variant.config.num_siso, variant.config.window_len, variant.config.llr_width,
         variant.scale, n.saturate_apri, n.ext_max, n.ext_fraction_bits, n.ext_rounding, n.finite_impossible,
-        n.tail_impossible, n.extrinsic_from_sum);
+        n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len);
   }
 
   for (int k : options.block_lengths) {
