@@ -217,7 +217,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     int64_t running[STATES];
     start_alpha(running, 0);
     int position = 0;
-    for (int lane = 1; lane < lanes; ++lane) {
+    for (int lane = 1; lane < lanes && options.first_lane_values; ++lane) {
       const int boundary = lane * radix4_steps;
       if (!exact) {
         position = std::max(0, boundary - reach);
@@ -239,6 +239,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
         }
         backward(running, position, boundary);
         position = boundary;
+        if (w == num_windows - 1 && !options.first_lane_values) continue;
         std::copy(running, running + STATES, &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES]);
       }
     }

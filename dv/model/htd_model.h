@@ -36,6 +36,7 @@ struct NumericsOptions {
   bool tail_impossible = true;        // tail start at IMPOSSIBLE, else far beyond any path
   int first_boundary = FIRST_ZERO;
   int acquisition_len = 32;           // trellis steps, even
+  bool first_lane_values = true;      // false keeps zero at lane boundaries with the options above
 };
 
 struct Config {

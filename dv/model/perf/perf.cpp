@@ -64,7 +64,8 @@ void usage() {
       "  --tail-exact      tail start far beyond any path cost instead of IMPOSSIBLE\n"
       "  --ext-from-sum    Le = Lambda - (sys + La), never the saturated A\n"
       "  --first-exact     boundary values of halves 0 and 1 from whole-block recursions\n"
-      "  --first-acquire G boundary values of halves 0 and 1 from G-step recursions started at zero\n");
+      "  --first-acquire G boundary values of halves 0 and 1 from G-step recursions started at zero\n"
+      "  --first-windows-only  keep zero at lane boundaries with the two options above\n");
 }
 
 // Pairs of QPP parameters for the default block lengths
@@ -169,6 +170,8 @@ bool parse_variant_option(const std::string& arg, const std::function<const char
   } else if (arg == "--first-acquire") {
     numerics_options.first_boundary = FIRST_ACQUIRE;
     numerics_options.acquisition_len = std::atoi(value());
+  } else if (arg == "--first-windows-only") {
+    numerics_options.first_lane_values = false;
   } else if (arg == "--ext-from-sum") {
     numerics_options.extrinsic_from_sum = true;
   } else {
@@ -247,10 +250,10 @@ int main(int argc, char** argv) {
     const NumericsOptions& n = variant.config.options;
     std::printf(
         "variant %s: S=%d W=%d LLR_WIDTH=%d scale=%.3f apri_sat=%d ext_max=%d ext_frac_bits=%d rounding=%d "
-        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d first_boundary=%d acquisition_len=%d\n",
+        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d first_boundary=%d acquisition_len=%d first_lane_values=%d\n",
         variant.name.c_str(), variant.config.num_siso, variant.config.window_len, variant.config.llr_width,
         variant.scale, n.saturate_apri, n.ext_max, n.ext_fraction_bits, n.ext_rounding, n.finite_impossible,
-        n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len);
+        n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len, n.first_lane_values);
   }
 
   for (int k : options.block_lengths) {
