@@ -170,7 +170,8 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
 
   // First-half boundary values other than zero
   const bool first_values = first_of_code && options.first_boundary != FIRST_ZERO;
-  if (first_values) {
+  const bool later_values = !first_of_code && options.first_boundary == FIRST_ACQUIRE && options.acquire_every_half;
+  if (first_values || later_values) {
     const int total_steps = k / 2;
     auto step_costs = [&](int g) {
       const int in[4] = {apri_sum(2 * g), saturate(request.par[2 * g], chan_max) * unit, apri_sum(2 * g + 1),
@@ -208,6 +209,12 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     };
     auto start_beta = [&](int64_t* metrics, int g) {
       for (int s = 0; s < STATES; ++s) metrics[s] = g < total_steps ? 0 : tail_beta[s];
+      const int offset = g % radix4_steps;
+      if (later_values && g < total_steps && offset % window_steps == 0) {
+        const int64_t* stored =
+            &state.window_beta[(static_cast<size_t>(g / radix4_steps) * num_windows + offset / window_steps) * STATES];
+        std::copy(stored, stored + STATES, metrics);
+      }
     };
     const bool exact = options.first_boundary == FIRST_EXACT;
     const int reach = options.acquisition_len / 2;
@@ -217,7 +224,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     int64_t running[STATES];
     start_alpha(running, 0);
     int position = 0;
-    for (int lane = 1; lane < lanes && options.first_lane_values; ++lane) {
+    for (int lane = 1; lane < lanes && options.first_lane_values && first_values; ++lane) {
       const int boundary = lane * radix4_steps;
       if (!exact) {
         position = std::max(0, boundary - reach);
@@ -305,6 +312,10 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
       } else {
         const int64_t* stored = &state.window_beta[static_cast<size_t>(lane + 1) * num_windows * STATES];
         std::copy(stored, stored + STATES, beta);
+      }
+      if (later_values && !(lane == lanes - 1 && last_window) && (options.first_lane_values || !last_window)) {
+        const int64_t* acquired = &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES];
+        std::copy(acquired, acquired + STATES, beta);
       }
 
       // Backward with soft output, descending steps

@@ -37,6 +37,7 @@ struct NumericsOptions {
   int first_boundary = FIRST_ZERO;
   int acquisition_len = 32;           // trellis steps, even
   bool first_lane_values = true;      // false keeps zero at lane boundaries with the options above
+  bool acquire_every_half = false;    // later halves also acquire backward starts from the stored values
 };
 
 struct Config {

@@ -65,7 +65,8 @@ void usage() {
       "  --ext-from-sum    Le = Lambda - (sys + La), never the saturated A\n"
       "  --first-exact     boundary values of halves 0 and 1 from whole-block recursions\n"
       "  --first-acquire G boundary values of halves 0 and 1 from G-step recursions started at zero\n"
-      "  --first-windows-only  keep zero at lane boundaries with the two options above\n");
+      "  --first-windows-only  keep zero at lane boundaries with the two options above\n"
+      "  --acquire-every-half  with --first-acquire, later halves acquire from the stored values\n");
 }
 
 // Pairs of QPP parameters for the default block lengths
@@ -170,6 +171,8 @@ bool parse_variant_option(const std::string& arg, const std::function<const char
   } else if (arg == "--first-acquire") {
     numerics_options.first_boundary = FIRST_ACQUIRE;
     numerics_options.acquisition_len = std::atoi(value());
+  } else if (arg == "--acquire-every-half") {
+    numerics_options.acquire_every_half = true;
   } else if (arg == "--first-windows-only") {
     numerics_options.first_lane_values = false;
   } else if (arg == "--ext-from-sum") {
@@ -250,10 +253,10 @@ int main(int argc, char** argv) {
     const NumericsOptions& n = variant.config.options;
     std::printf(
         "variant %s: S=%d W=%d LLR_WIDTH=%d scale=%.3f apri_sat=%d ext_max=%d ext_frac_bits=%d rounding=%d "
-        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d first_boundary=%d acquisition_len=%d first_lane_values=%d\n",
+        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d first_boundary=%d acquisition_len=%d first_lane_values=%d every_half=%d\n",
         variant.name.c_str(), variant.config.num_siso, variant.config.window_len, variant.config.llr_width,
         variant.scale, n.saturate_apri, n.ext_max, n.ext_fraction_bits, n.ext_rounding, n.finite_impossible,
-        n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len, n.first_lane_values);
+        n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len, n.first_lane_values, n.acquire_every_half);
   }
 
   for (int k : options.block_lengths) {
