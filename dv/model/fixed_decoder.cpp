@@ -143,6 +143,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
 
   new_end_alpha_.assign(static_cast<size_t>(lanes) * STATES, 0);
   new_window_beta_.assign(static_cast<size_t>(lanes) * num_windows * STATES, 0);
+  new_window_mid_beta_.assign(options.acquire_every_half ? new_window_beta_.size() : 0, 0);
 
   auto raw_sum = [&](int j) { return saturate(request.sys[j], chan_max) * unit + request.apri[j]; };
   auto apri_sum = [&](int j) { return options.saturate_apri ? saturate(raw_sum(j), sum_max) : raw_sum(j); };
@@ -210,10 +211,11 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     auto start_beta = [&](int64_t* metrics, int g) {
       for (int s = 0; s < STATES; ++s) metrics[s] = g < total_steps ? 0 : tail_beta[s];
       const int offset = g % radix4_steps;
+      const size_t at = (static_cast<size_t>(g / radix4_steps) * num_windows + offset / window_steps) * STATES;
       if (later_values && g < total_steps && offset % window_steps == 0) {
-        const int64_t* stored =
-            &state.window_beta[(static_cast<size_t>(g / radix4_steps) * num_windows + offset / window_steps) * STATES];
-        std::copy(stored, stored + STATES, metrics);
+        std::copy(&state.window_beta[at], &state.window_beta[at] + STATES, metrics);
+      } else if (later_values && g < total_steps && offset % window_steps == options.acquisition_len / 2) {
+        std::copy(&state.window_mid_beta[at], &state.window_mid_beta[at] + STATES, metrics);
       }
     };
     const bool exact = options.first_boundary == FIRST_EXACT;
@@ -320,6 +322,9 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
 
       // Backward with soft output, descending steps
       for (int t = end_step - 1; t >= first_step; --t) {
+        if (!new_window_mid_beta_.empty() && t + 1 == first_step + options.acquisition_len / 2) {
+          std::copy(beta, beta + STATES, &new_window_mid_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES]);
+        }
         const int64_t* row = &alpha_rows_[static_cast<size_t>(t - first_step) * STATES];
         const int* inputs = &step_inputs_[static_cast<size_t>(t - first_step) * 4];
         branch_costs(inputs, cost);
@@ -383,6 +388,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
 
   state.lane_end_alpha.swap(new_end_alpha_);
   state.window_beta.swap(new_window_beta_);
+  state.window_mid_beta.swap(new_window_mid_beta_);
   state.filled = true;
 }
 

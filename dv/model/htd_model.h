@@ -235,6 +235,7 @@ struct NiiState {
   bool filled = false;
   std::vector<int64_t> lane_end_alpha;  // [lane][state], alpha at step M
   std::vector<int64_t> window_beta;     // [lane][window][state], beta at step w*W
+  std::vector<int64_t> window_mid_beta;  // [lane][window][state], beta at step w*W + acquisition_len
 };
 
 // One half of one code at SISO-array level, all arrays in that code's
@@ -272,6 +273,7 @@ class SisoArrayModel {
   std::vector<int> step_inputs_;
   std::vector<int64_t> new_end_alpha_;
   std::vector<int64_t> new_window_beta_;
+  std::vector<int64_t> new_window_mid_beta_;
   std::vector<int64_t> first_alpha_;  // [lane][state]
   std::vector<int64_t> first_beta_;   // [lane][window][state]
 };
