@@ -226,7 +226,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     int64_t running[STATES];
     start_alpha(running, 0);
     int position = 0;
-    for (int lane = 1; lane < lanes && options.first_lane_values && first_values; ++lane) {
+    for (int lane = 1; lane < lanes && options.first_lane_start && first_values; ++lane) {
       const int boundary = lane * radix4_steps;
       if (!exact) {
         position = std::max(0, boundary - reach);
@@ -248,7 +248,6 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
         }
         backward(running, position, boundary);
         position = boundary;
-        if (w == num_windows - 1 && !options.first_lane_values) continue;
         std::copy(running, running + STATES, &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES]);
       }
     }
@@ -315,7 +314,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
         const int64_t* stored = &state.window_beta[static_cast<size_t>(lane + 1) * num_windows * STATES];
         std::copy(stored, stored + STATES, beta);
       }
-      if (later_values && !(lane == lanes - 1 && last_window) && (options.first_lane_values || !last_window)) {
+      if (later_values && !(lane == lanes - 1 && last_window)) {
         const int64_t* acquired = &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES];
         std::copy(acquired, acquired + STATES, beta);
       }

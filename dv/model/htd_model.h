@@ -36,7 +36,7 @@ struct NumericsOptions {
   bool tail_impossible = true;        // tail start at IMPOSSIBLE, else far beyond any path
   int first_boundary = FIRST_ZERO;
   int acquisition_len = 32;           // trellis steps, even
-  bool first_lane_values = true;      // false keeps zero at lane boundaries with the options above
+  bool first_lane_start = true;       // false keeps the zero forward start of lanes p > 0 in halves 0 and 1
   bool acquire_every_half = false;    // later halves also acquire backward starts from the stored values
 };
 

@@ -65,7 +65,7 @@ void usage() {
       "  --ext-from-sum    Le = Lambda - (sys + La), never the saturated A\n"
       "  --first-exact     boundary values of halves 0 and 1 from whole-block recursions\n"
       "  --first-acquire G boundary values of halves 0 and 1 from G-step recursions started at zero\n"
-      "  --first-windows-only  keep zero at lane boundaries with the two options above\n"
+      "  --no-first-lane-start keep the zero forward start of lanes in halves 0 and 1\n"
       "  --acquire-every-half  with --first-acquire, later halves acquire from the stored values\n");
 }
 
@@ -173,8 +173,8 @@ bool parse_variant_option(const std::string& arg, const std::function<const char
     numerics_options.acquisition_len = std::atoi(value());
   } else if (arg == "--acquire-every-half") {
     numerics_options.acquire_every_half = true;
-  } else if (arg == "--first-windows-only") {
-    numerics_options.first_lane_values = false;
+  } else if (arg == "--no-first-lane-start") {
+    numerics_options.first_lane_start = false;
   } else if (arg == "--ext-from-sum") {
     numerics_options.extrinsic_from_sum = true;
   } else {
@@ -253,10 +253,10 @@ int main(int argc, char** argv) {
     const NumericsOptions& n = variant.config.options;
     std::printf(
         "variant %s: S=%d W=%d LLR_WIDTH=%d scale=%.3f apri_sat=%d ext_max=%d ext_frac_bits=%d rounding=%d "
-        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d first_boundary=%d acquisition_len=%d first_lane_values=%d every_half=%d\n",
+        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d first_boundary=%d acquisition_len=%d first_lane_start=%d every_half=%d\n",
         variant.name.c_str(), variant.config.num_siso, variant.config.window_len, variant.config.llr_width,
         variant.scale, n.saturate_apri, n.ext_max, n.ext_fraction_bits, n.ext_rounding, n.finite_impossible,
-        n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len, n.first_lane_values, n.acquire_every_half);
+        n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len, n.first_lane_start, n.acquire_every_half);
   }
 
   for (int k : options.block_lengths) {
