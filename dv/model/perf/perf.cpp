@@ -259,6 +259,7 @@ int main(int argc, char** argv) {
         n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len, n.first_lane_start, n.acquire_every_half);
   }
 
+  bool missing_crossing = false;
   for (int k : options.block_lengths) {
     Job job;
     job.k = k;
@@ -350,20 +351,29 @@ int main(int argc, char** argv) {
       std::fflush(stdout);
     }
 
+    // A curve that never crosses the target fails the run
+    auto report = [&](const std::string& name, const Crossing& result) {
+      std::printf("K=%d seed=%llu %s: ", k, static_cast<unsigned long long>(options.seed), name.c_str());
+      if (std::isnan(result.db)) {
+        std::printf("FER %g not crossed between %.2f and %.2f dB", options.target_fer, options.start_db,
+                    options.stop_db);
+        missing_crossing = true;
+      } else {
+        std::printf("%.3f dB (bracket errors %ld, %ld%s)", result.db, result.upper_errors, result.lower_errors,
+                    std::min(result.upper_errors, result.lower_errors) < options.min_errors ? ", below the minimum"
+                                                                                            : "");
+      }
+    };
     const Crossing reference = crossing(curves[variants], options.target_fer);
-    std::printf("K=%d seed=%llu float: %.3f dB (bracket errors %ld, %ld)\n", k,
-                static_cast<unsigned long long>(options.seed), reference.db, reference.upper_errors,
-                reference.lower_errors);
+    report("float", reference);
+    std::printf("\n");
     for (int d = 0; d < variants; ++d) {
       const Crossing fixed = crossing(curves[d], options.target_fer);
-      std::printf(
-          "K=%d seed=%llu %s: %.3f dB (bracket errors %ld, %ld), loss %.3f dB, modulo violations %ld, range "
-          "violations %ld\n",
-          k, static_cast<unsigned long long>(options.seed), options.variants[d].name.c_str(), fixed.db,
-          fixed.upper_errors, fixed.lower_errors, fixed.db - reference.db, curves[d].modulo_violations,
-          curves[d].range_violations);
+      report(options.variants[d].name, fixed);
+      std::printf(", loss %.3f dB, modulo violations %ld, range violations %ld\n", fixed.db - reference.db,
+                  curves[d].modulo_violations, curves[d].range_violations);
     }
     std::fflush(stdout);
   }
-  return 0;
+  return missing_crossing ? 1 : 0;
 }
