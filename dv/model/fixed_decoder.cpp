@@ -91,6 +91,10 @@ SisoArrayModel::SisoArrayModel(const Config& config) : config_(config) {
   if (config.options.acquisition_len < 2 || config.options.acquisition_len % 2 != 0) {
     throw std::invalid_argument("acquisition_len must be even and positive");
   }
+  if (config.options.acquire_every_half &&
+      (config.options.first_boundary != FIRST_ACQUIRE || config.options.acquisition_len > config.window_len)) {
+    throw std::invalid_argument("acquire_every_half needs FIRST_ACQUIRE and acquisition_len <= window_len");
+  }
   alpha_rows_.resize(static_cast<size_t>(config.window_len / 2) * STATES);
   step_inputs_.resize(static_cast<size_t>(config.window_len / 2) * 4);
 }
@@ -128,7 +132,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     throw std::invalid_argument("boundary state does not belong to this job");
   }
 
-  // Study options scale every metric by 2^ext_fraction_bits
+  // Fraction bits scale every metric by 2^ext_fraction_bits
   const NumericsOptions& options = config_.options;
   const int unit = 1 << options.ext_fraction_bits;
   const int64_t far_cost = int64_t{1} << 40;
@@ -169,7 +173,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
 
   int64_t cost[16];
 
-  // First-half boundary values other than zero
+  // Exact or acquired boundary values
   const bool first_values = first_of_code && options.first_boundary != FIRST_ZERO;
   const bool later_values = !first_of_code && options.first_boundary == FIRST_ACQUIRE && options.acquire_every_half;
   if (first_values || later_values) {
@@ -186,7 +190,8 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
         for (int target = 0; target < STATES; ++target) {
           next[target] = INT64_MAX;
           for (int i = 0; i < 4; ++i) {
-            next[target] = std::min(next[target], metrics[trellis.pred_state[target][i]] + cost[trellis.pred_code[target][i]]);
+            const int64_t candidate = metrics[trellis.pred_state[target][i]] + cost[trellis.pred_code[target][i]];
+            next[target] = std::min(next[target], candidate);
           }
         }
         std::copy(next, next + STATES, metrics);
@@ -199,7 +204,8 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
         for (int s = 0; s < STATES; ++s) {
           previous[s] = INT64_MAX;
           for (int i = 0; i < 4; ++i) {
-            previous[s] = std::min(previous[s], metrics[trellis.succ_state[s][i]] + cost[trellis.succ_code[s][i]]);
+            const int64_t candidate = metrics[trellis.succ_state[s][i]] + cost[trellis.succ_code[s][i]];
+            previous[s] = std::min(previous[s], candidate);
           }
         }
         std::copy(previous, previous + STATES, metrics);

@@ -35,9 +35,9 @@ struct NumericsOptions {
   bool finite_impossible = true;      // IMPOSSIBLE start metrics, else far beyond any path
   bool tail_impossible = true;        // tail start at IMPOSSIBLE, else far beyond any path
   int first_boundary = FIRST_ZERO;
-  int acquisition_len = 32;           // trellis steps, even
+  int acquisition_len = 16;           // trellis steps, even
   bool first_lane_start = true;       // false keeps the zero forward start of lanes p > 0 in halves 0 and 1
-  bool acquire_every_half = false;    // later halves also acquire backward starts from the stored values
+  bool acquire_every_half = false;    // later halves acquire from stored values, FIRST_ACQUIRE only
 };
 
 struct Config {

@@ -253,10 +253,12 @@ int main(int argc, char** argv) {
     const NumericsOptions& n = variant.config.options;
     std::printf(
         "variant %s: S=%d W=%d LLR_WIDTH=%d scale=%.3f apri_sat=%d ext_max=%d ext_frac_bits=%d rounding=%d "
-        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d first_boundary=%d acquisition_len=%d first_lane_start=%d every_half=%d\n",
+        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d first_boundary=%d acquisition_len=%d "
+        "first_lane_start=%d every_half=%d\n",
         variant.name.c_str(), variant.config.num_siso, variant.config.window_len, variant.config.llr_width,
         variant.scale, n.saturate_apri, n.ext_max, n.ext_fraction_bits, n.ext_rounding, n.finite_impossible,
-        n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len, n.first_lane_start, n.acquire_every_half);
+        n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len, n.first_lane_start,
+        n.acquire_every_half);
   }
 
   bool missing_crossing = false;
