@@ -362,3 +362,219 @@ current timing never takes, or an arm that the tool does not count.
    * - ``htd_siso.sv`` 62 to 65, ``htd_siso_llr.sv`` 77 to 80
      - Saturation arms that end in ``return``
      - Not counted by Verilator
+
+Coding performance
+------------------
+
+The fixed-point model is compared with floating-point Max-Log-MAP on the same
+noisy blocks by ``model_perf`` (``dv/model/perf``). The reference,
+``decode_float``, decodes the whole block with the same half schedule,
+extrinsic scaling by 0.75 and CRC stop, and has no windows, lanes or
+saturation. Both decoders run six iterations over BPSK and AWGN at K=1024
+(f1=31, f2=64) and K=6144 (f1=263, f2=480), and a frame error is any wrong bit
+among the K. The specification allows a loss of at most 0.15 dB at a frame
+error rate (FER) of 1e-2.
+
+Measurement
+~~~~~~~~~~~
+
+Every block draws its data and noise from its own generator, seeded from the
+run seed, K, the Eb/N0 point and the block index. Blocks are decoded by
+``--threads`` workers and counted in block order, so a seed gives the same
+counts with any thread count. The floating-point decoder and every variant of a
+run see the same blocks.
+
+Eb/N0 steps by 0.05 dB. At every point each decoder runs until it has 100
+frame errors or reaches the block limit, and its sweep ends after its first
+point below 1e-2. The crossing is interpolated with log FER linear in dB
+between the last point at or above 1e-2 and the first point below it. The loss
+is the fixed-point crossing minus the floating-point crossing of the same run.
+A run whose curve does not cross 1e-2 fails. No point behind the table reached
+the block limit.
+
+The ``perf`` target builds ``model_perf`` and runs it with ``PERF_ARGS`` when
+that is set. The losses below come from these runs, once with ``--seed 1`` and
+once with ``--seed 2``::
+
+   make perf PERF_ARGS="--threads 3 --min-errors 100 --blocks 40000 --k 1024 --start 0.8 --stop 1.5 --seed 1 VARIANTS"
+   make perf PERF_ARGS="--threads 3 --min-errors 100 --blocks 40000 --k 6144 --start 0.6 --stop 1.2 --seed 1 VARIANTS"
+
+``VARIANTS`` is a list of ``--variant NAME`` each followed by the options of
+its row, for example ``--variant default --variant exact --first-exact``. All
+variants of one run share one floating-point curve. ``model_perf --help``
+lists the options. ``--scale`` sets the scale of the channel quantizer
+(``quantize``), and every other variant option sets fields of ``Config`` or
+``NumericsOptions`` in ``htd_model.h``, whose defaults give the RTL numerics.
+
+Losses
+~~~~~~
+
+Losses are in dB, for seed 1 and seed 2, and the difference between the two
+is the seed spread. Rows marked (30) were measured with seed 1 only and
+``--min-errors 30``, in one run per size (``--start 0.7 --stop 1.6`` at
+K=1024, ``--start 0.6 --stop 1.3`` at K=6144) with the RTL numerics as a
+reference row. They show direction rather than a figure to compare with the
+limit. In those runs the RTL numerics lost 0.152 dB at K=1024 and 0.186 dB at
+K=6144. "Same counts" means the variant had the error and block counts of the
+RTL numerics at every point of that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Options
+     - K=1024
+     - K=6144
+   * - RTL numerics
+     - none
+     - 0.167, 0.147
+     - 0.180, 0.188
+   * - Quantizer scale 2.5
+     - ``--scale 2.5``
+     - 0.188 (30)
+     - not run
+   * - Quantizer scale 3
+     - ``--scale 3``
+     - 0.190 (30)
+     - 0.197 (30)
+   * - Quantizer scale 3.5
+     - ``--scale 3.5``
+     - 0.179 (30)
+     - 0.191 (30)
+   * - Quantizer scale 4.5
+     - ``--scale 4.5``
+     - 0.160 (30)
+     - 0.186 (30)
+   * - Quantizer scale 5
+     - ``--scale 5``
+     - 0.179 (30)
+     - 0.200 (30)
+   * - Quantizer scale 6
+     - ``--scale 6``
+     - 0.153 (30)
+     - 0.192 (30)
+   * - One window per lane
+     - ``--window 6144``
+     - 0.103, 0.104
+     - 0.039, 0.036
+   * - One lane
+     - ``--siso 1``
+     - 0.109, 0.101
+     - 0.171, 0.175
+   * - One lane and one window
+     - ``--siso 1 --window 6144``
+     - 0.009, 0.010
+     - 0.025 (30)
+   * - No a priori saturation
+     - ``--no-apri-sat``
+     - same counts (30)
+     - same counts (30)
+   * - No extrinsic saturation
+     - ``--no-ext-sat``
+     - same counts (30)
+     - same counts (30)
+   * - Wide metrics
+     - ``--wide-metrics``
+     - same counts (30)
+     - same counts (30)
+   * - Exact 0.75 scaling
+     - ``--ext-frac-bits 8``
+     - 0.168 (30)
+     - 0.181 (30)
+   * - 0.75 scaling rounded half away from zero
+     - ``--rounding half-away``
+     - 0.161 (30)
+     - not run
+   * - 0.75 scaling rounded down
+     - ``--rounding floor``
+     - 0.175 (30)
+     - not run
+   * - 0.75 scaling rounded toward zero
+     - ``--rounding to-zero``
+     - 0.155 (30)
+     - not run
+   * - Extrinsic from the unsaturated sum
+     - ``--ext-from-sum``
+     - same counts (30)
+     - not run
+   * - Tail start far beyond any path
+     - ``--tail-exact``
+     - same counts (30)
+     - same counts (30)
+   * - Exact first-half boundary values
+     - ``--first-exact``
+     - 0.121, 0.128
+     - 0.148, 0.146
+   * - First-half acquisition
+     - ``--first-acquire 16``
+     - 0.129, 0.123
+     - 0.148, 0.147
+   * - Acquisition in every half
+     - ``--first-acquire 16 --acquire-every-half``
+     - 0.052, 0.056
+     - 0.034, 0.029
+   * - Same without the lane start
+     - ``--first-acquire 16 --acquire-every-half --no-first-lane-start``
+     - 0.056, 0.057
+     - 0.031, 0.035
+
+The RTL numerics lose 0.157 dB at K=1024 (seed spread 0.020 dB) and
+0.184 dB at K=6144 (spread 0.008 dB), above the limit at both sizes.
+
+Quantization itself costs little. With one lane and one window the
+fixed-point decoder is within 0.01 dB of the reference at K=1024, and within
+0.025 dB at K=6144 in the 30-error run, so the 6-bit channel LLRs, the 8-bit
+extrinsics and the 10-bit metrics are not what limits it. Removing the a priori
+saturation, the extrinsic saturation, the finite ``IMPOSSIBLE`` or the finite
+tail start left the counts unchanged. The model keeps exact metrics, so wide
+metrics only change ``IMPOSSIBLE``. The compare tie rule changes no metric
+value and has no row. No quantizer scale did better than 4 beyond the scatter
+of a 30-error run. Exact 0.75 scaling at both sizes and the other roundings at
+K=1024 did no better than ``(3*Le + 2) >>> 2`` either.
+
+The loss comes from the boundary metrics. The zero values of halves 0 and 1
+cost 0.03 to 0.04 dB at both sizes, which is what exact first-half values
+recover. The rest comes from later halves, which start every window from
+metrics of the previous half of the same code. These lag the current a priori
+values by one iteration. At K=6144 a lane holds 12 windows, and one window per
+lane removes 0.14 dB of the 0.18 dB. At K=1024 a lane holds two windows, and
+lanes and windows share the loss. Even exact first-half values leave 0.146 dB and
+0.148 dB at K=6144, so no choice of first-half values gives margin there.
+
+Boundary acquisition
+~~~~~~~~~~~~~~~~~~~~
+
+Two changes were measured with the same statistics. Both keep 32-step windows,
+the next-iteration store and every width.
+
+- First-half acquisition (``--first-acquire 16``). In halves 0 and 1 the
+  backward recursion of every window starts from a 16-step backward recursion
+  that begins at zero 16 steps past the window end, and lane ``p > 0`` starts
+  from a 16-step forward recursion over the last 16 steps of lane ``p-1``,
+  begun at zero. It meets the limit with both seeds, but with only 0.002 dB
+  and 0.003 dB to spare at K=6144.
+- Acquisition in every half (``--first-acquire 16 --acquire-every-half
+  --no-first-lane-start``). The same 16-step backward recursion runs in every
+  half, and from halves 2 on it begins at the backward metrics that the
+  previous half of the same code computed 16 steps past the window end. Lane
+  starts keep their present values. The loss drops to about 0.06 dB at K=1024
+  and 0.03 dB at K=6144.
+
+In the RTL, either change needs a second radix-4 backward recursion per SISO
+that runs over the first 16 steps of the next window, or of lane ``p+1``'s
+first window for a lane's last window, before the window's own backward pass.
+That pass therefore starts 16 cycles later, after the next window's first
+eight radix-4 steps have arrived and been acquired, and the window input
+buffer and alpha stack must hold half a window more than now. Lane ``p`` also
+keeps a copy of lane ``p+1``'s first eight radix-4 inputs for its last window.
+Acquisition in every half also stores
+the backward metrics at step ``w*W + 16`` of every window beside those at step
+``w*W``, which doubles the boundary store. From the schedule of
+``doc/microarchitecture.rst``, every half with acquisition grows by 16 cycles,
+which puts the K=6144 completion spacing at six iterations at about 2880 cycles
+against the 2900-cycle limit, and first-half acquisition at about 2720 cycles.
+These figures are estimates and were not simulated. The lane start of the
+first-half change also needs eight extra radix-4 reads of lane ``p-1``'s last
+steps at the start of halves 0 and 1, which the every-half change does without.
+Neither change is in the RTL, and the model makes them only when their options
+are set.
