@@ -538,8 +538,9 @@ recover. The rest comes from later halves, which start every window from
 metrics of the previous half of the same code. These lag the current a priori
 values by one iteration. At K=6144 a lane holds 12 windows, and one window per
 lane removes 0.14 dB of the 0.18 dB. At K=1024 a lane holds two windows, and
-lanes and windows share the loss. Even exact first-half values leave 0.146 dB and
-0.148 dB at K=6144, so no choice of first-half values gives margin there.
+lanes and windows share the loss. Even exact first-half values leave
+0.146 dB and 0.148 dB at K=6144, so no choice of first-half values gives
+margin there.
 
 Boundary acquisition
 ~~~~~~~~~~~~~~~~~~~~
@@ -555,9 +556,9 @@ the next-iteration store and every width.
   and 0.003 dB to spare at K=6144.
 - Acquisition in every half (``--first-acquire 16 --acquire-every-half
   --no-first-lane-start``). The same 16-step backward recursion runs in every
-  half, and from halves 2 on it begins at the backward metrics that the
-  previous half of the same code computed 16 steps past the window end. Lane
-  starts keep their present values. The loss drops to about 0.06 dB at K=1024
+  half. It begins at zero in halves 0 and 1, and from half 2 on at the
+  backward metrics that the previous half of the same code computed 16 steps
+  past the window end. Lane starts keep their present values. The loss drops to about 0.06 dB at K=1024
   and 0.03 dB at K=6144.
 
 In the RTL, either change needs a second radix-4 backward recursion per SISO
@@ -567,9 +568,9 @@ That pass therefore starts 16 cycles later, after the next window's first
 eight radix-4 steps have arrived and been acquired, and the window input
 buffer and alpha stack must hold half a window more than now. Lane ``p`` also
 keeps a copy of lane ``p+1``'s first eight radix-4 inputs for its last window.
-Acquisition in every half also stores
-the backward metrics at step ``w*W + 16`` of every window beside those at step
-``w*W``, which doubles the boundary store. From the schedule of
+Acquisition in every half also stores the backward metrics at step
+``w*W + 16`` of every window beside those at step ``w*W``, which doubles the
+boundary store. From the schedule of
 ``doc/microarchitecture.rst``, every half with acquisition grows by 16 cycles,
 which puts the K=6144 completion spacing at six iterations at about 2880 cycles
 against the 2900-cycle limit, and first-half acquisition at about 2720 cycles.
