@@ -558,8 +558,8 @@ the next-iteration store and every width.
   --no-first-lane-start``). The same 16-step backward recursion runs in every
   half. It begins at zero in halves 0 and 1, and from half 2 on at the
   backward metrics that the previous half of the same code computed 16 steps
-  past the window end. Lane starts keep their present values. The loss drops to about 0.06 dB at K=1024
-  and 0.03 dB at K=6144.
+  past the window end. Lane starts keep their present values. The loss drops
+  to about 0.06 dB at K=1024 and 0.03 dB at K=6144.
 
 In the RTL, either change needs a second radix-4 backward recursion per SISO
 that runs over the first 16 steps of the next window, or of lane ``p+1``'s
