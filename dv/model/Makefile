@@ -16,6 +16,11 @@ PERF_BINARY := $(BUILD)/model_perf
 CASE_BINARY := $(BUILD)/bound_window_case
 CASE_DIR := $(abspath $(MODEL_DIR)/../tests/cases)
 
+# The perf program links its own -O3 build of the library, which runs about twice as fast
+PERF_CXXFLAGS ?= -std=c++17 -O3 -Wall -Wextra -Wpedantic -pthread
+PERF_OBJECTS := $(addprefix $(BUILD)/perf/,$(SOURCES:.cpp=.o))
+PERF_ARGS ?=
+
 .PHONY: all lib test perf cases clean
 
 all: lib
@@ -38,13 +43,22 @@ $(TEST_BINARY): $(TEST_SOURCES) $(wildcard $(MODEL_DIR)/tests/*.h) $(MODEL_DIR)/
 $(CASE_BINARY): $(MODEL_DIR)/casegen/bound_window_case.cpp $(MODEL_DIR)/casegen/bound_case.h $(LIBRARY)
 	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) $< $(LIBRARY) -o $@
 
-$(PERF_BINARY): $(MODEL_DIR)/perf/perf.cpp $(LIBRARY)
-	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) $< $(LIBRARY) -o $@
+$(BUILD)/perf:
+	mkdir -p $@
+
+$(BUILD)/perf/%.o: $(MODEL_DIR)/%.cpp $(HEADER) | $(BUILD)/perf
+	$(CXX) $(PERF_CXXFLAGS) -I$(MODEL_DIR) -c $< -o $@
+
+$(PERF_BINARY): $(MODEL_DIR)/perf/perf.cpp $(PERF_OBJECTS)
+	$(CXX) $(PERF_CXXFLAGS) -I$(MODEL_DIR) $< $(PERF_OBJECTS) -o $@
 
 test: $(TEST_BINARY)
 	$(TEST_BINARY)
 
+# PERF_ARGS runs the program after the build, for example
+# make perf PERF_ARGS="--k 1024 --start 0.8 --threads 3"
 perf: $(PERF_BINARY)
+	$(if $(strip $(PERF_ARGS)),$(PERF_BINARY) $(PERF_ARGS))
 
 # rewrites the committed case files
 cases: $(CASE_BINARY)

@@ -54,6 +54,20 @@ int saturate(int value, int limit) { return std::max(-limit, std::min(limit, val
 
 int64_t floor_div4(int64_t value) { return value >= 0 ? value / 4 : -((-value + 3) / 4); }
 
+int64_t scale_extrinsic(int64_t value, int rounding) {
+  const int64_t magnitude = value < 0 ? -value : value;
+  switch (rounding) {
+    case ROUND_HALF_AWAY:
+      return value < 0 ? -((3 * magnitude + 2) / 4) : (3 * magnitude + 2) / 4;
+    case ROUND_FLOOR:
+      return floor_div4(3 * value);
+    case ROUND_TO_ZERO:
+      return value < 0 ? -(3 * magnitude / 4) : 3 * magnitude / 4;
+    default:
+      return floor_div4(3 * value + 2);
+  }
+}
+
 // Costs of the 16 branch codes of one radix-4 step
 void branch_costs(const int* inputs, int64_t* cost) {
   const int a0 = inputs[0], p0 = inputs[1], a1 = inputs[2], p1 = inputs[3];
@@ -69,6 +83,19 @@ void branch_costs(const int* inputs, int64_t* cost) {
 SisoArrayModel::SisoArrayModel(const Config& config) : config_(config) {
   check_config(config);
   numerics_ = numerics(config);
+  if (config.options.ext_fraction_bits < 0 || config.options.ext_fraction_bits > 8) {
+    throw std::invalid_argument("ext_fraction_bits must be 0 to 8");
+  }
+  if (config.options.ext_max < 1 || config.options.ext_max > UNBOUNDED) {
+    throw std::invalid_argument("ext_max must be 1 to UNBOUNDED");
+  }
+  if (config.options.acquisition_len < 2 || config.options.acquisition_len % 2 != 0) {
+    throw std::invalid_argument("acquisition_len must be even and positive");
+  }
+  if (config.options.acquire_every_half &&
+      (config.options.first_boundary != FIRST_ACQUIRE || config.options.acquisition_len > config.window_len)) {
+    throw std::invalid_argument("acquire_every_half needs FIRST_ACQUIRE and acquisition_len <= window_len");
+  }
   alpha_rows_.resize(static_cast<size_t>(config.window_len / 2) * STATES);
   step_inputs_.resize(static_cast<size_t>(config.window_len / 2) * 4);
 }
@@ -107,34 +134,47 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     throw std::invalid_argument("boundary state does not belong to this job");
   }
 
+  // Fraction bits scale every metric by 2^ext_fraction_bits
+  const NumericsOptions& options = config_.options;
+  const int unit = 1 << options.ext_fraction_bits;
+  const int64_t far_cost = int64_t{1} << 40;
+
   const int chan_max = numerics_.chan_max;
-  const int sum_max = numerics_.apri_sum_max;
-  const int ext_max = numerics_.ext_max;
-  const int64_t impossible = numerics_.impossible;
-  const int64_t compare_limit = int64_t{1} << (numerics_.metric_width - 1);
-  const int64_t lambda_limit = int64_t{1} << (numerics_.lambda_width - 1);
-  const int64_t compare_bound = 5 * int64_t{numerics_.delta};
-  const int64_t start_bound = impossible + 4 * int64_t{numerics_.delta};
-  const int64_t boundary_max = 3 * int64_t{numerics_.delta};
+  const int sum_max = numerics_.apri_sum_max * unit;
+  const int ext_max = options.ext_max * unit;
+  const int64_t impossible = options.finite_impossible ? numerics_.impossible * unit : far_cost;
+  const int64_t tail_impossible = options.tail_impossible ? impossible : far_cost;
+  const int64_t compare_limit = (int64_t{1} << (numerics_.metric_width - 1)) * unit;
+  const int64_t lambda_limit = (int64_t{1} << (numerics_.lambda_width - 1)) * unit;
+  const int64_t compare_bound = 5 * int64_t{numerics_.delta} * unit;
+  const int64_t start_bound = impossible + 4 * int64_t{numerics_.delta} * unit;
+  const int64_t boundary_max = 3 * int64_t{numerics_.delta} * unit;
+
+  // The spread bounds belong to the RTL's saturations and start values. Perf variants that drop
+  // them are still tracked but count no violation.
+  const bool check_bounds = options.saturate_apri && !options.extrinsic_from_sum &&
+                            options.ext_max == numerics_.ext_max &&
+                            options.ext_fraction_bits == 0 && options.finite_impossible &&
+                            options.tail_impossible;
 
   auto track = [&](int64_t& largest, int64_t spread, int64_t bound) {
     largest = std::max(largest, spread);
-    if (spread > bound) ++bounds_.violations;
+    if (check_bounds && spread > bound) ++bounds_.violations;
   };
 
   new_end_alpha_.assign(static_cast<size_t>(lanes) * STATES, 0);
   new_window_beta_.assign(static_cast<size_t>(lanes) * num_windows * STATES, 0);
+  new_window_mid_beta_.assign(options.acquire_every_half ? new_window_beta_.size() : 0, 0);
 
-  auto apri_sum = [&](int j) {
-    return saturate(saturate(request.sys[j], chan_max) + request.apri[j], sum_max);
-  };
+  auto raw_sum = [&](int j) { return saturate(request.sys[j], chan_max) * unit + request.apri[j]; };
+  auto apri_sum = [&](int j) { return options.saturate_apri ? saturate(raw_sum(j), sum_max) : raw_sum(j); };
 
   // Tail metrics, three radix-2 backward steps over both branches of every state
   int64_t tail_beta[STATES];
-  for (int s = 0; s < STATES; ++s) tail_beta[s] = s == 0 ? 0 : impossible;
+  for (int s = 0; s < STATES; ++s) tail_beta[s] = s == 0 ? 0 : tail_impossible;
   for (int step = 2; step >= 0; --step) {
-    const int x = saturate(request.tail[2 * step], chan_max);
-    const int z = saturate(request.tail[2 * step + 1], chan_max);
+    const int x = saturate(request.tail[2 * step], chan_max) * unit;
+    const int z = saturate(request.tail[2 * step + 1], chan_max) * unit;
     int64_t previous[STATES];
     for (int s = 0; s < STATES; ++s) {
       int64_t best = 0, worst = 0;
@@ -151,6 +191,93 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
   }
 
   int64_t cost[16];
+
+  // Exact or acquired boundary values
+  const bool first_values = first_of_code && options.first_boundary != FIRST_ZERO;
+  const bool later_values = !first_of_code && options.first_boundary == FIRST_ACQUIRE && options.acquire_every_half;
+  if (first_values || later_values) {
+    const int total_steps = k / 2;
+    auto step_costs = [&](int g) {
+      const int in[4] = {apri_sum(2 * g), saturate(request.par[2 * g], chan_max) * unit, apri_sum(2 * g + 1),
+                         saturate(request.par[2 * g + 1], chan_max) * unit};
+      branch_costs(in, cost);
+    };
+    auto forward = [&](int64_t* metrics, int from, int to) {
+      for (int g = from; g < to; ++g) {
+        step_costs(g);
+        int64_t next[STATES];
+        for (int target = 0; target < STATES; ++target) {
+          next[target] = INT64_MAX;
+          for (int i = 0; i < 4; ++i) {
+            const int64_t candidate = metrics[trellis.pred_state[target][i]] + cost[trellis.pred_code[target][i]];
+            next[target] = std::min(next[target], candidate);
+          }
+        }
+        std::copy(next, next + STATES, metrics);
+      }
+    };
+    auto backward = [&](int64_t* metrics, int from, int to) {
+      for (int g = from - 1; g >= to; --g) {
+        step_costs(g);
+        int64_t previous[STATES];
+        for (int s = 0; s < STATES; ++s) {
+          previous[s] = INT64_MAX;
+          for (int i = 0; i < 4; ++i) {
+            const int64_t candidate = metrics[trellis.succ_state[s][i]] + cost[trellis.succ_code[s][i]];
+            previous[s] = std::min(previous[s], candidate);
+          }
+        }
+        std::copy(previous, previous + STATES, metrics);
+      }
+    };
+    auto start_alpha = [&](int64_t* metrics, int g) {
+      for (int s = 0; s < STATES; ++s) metrics[s] = g > 0 ? 0 : (s == 0 ? 0 : impossible);
+    };
+    auto start_beta = [&](int64_t* metrics, int g) {
+      for (int s = 0; s < STATES; ++s) metrics[s] = g < total_steps ? 0 : tail_beta[s];
+      const int offset = g % radix4_steps;
+      const size_t at = (static_cast<size_t>(g / radix4_steps) * num_windows + offset / window_steps) * STATES;
+      if (later_values && g < total_steps && offset % window_steps == 0) {
+        std::copy(&state.window_beta[at], &state.window_beta[at] + STATES, metrics);
+      } else if (later_values && g < total_steps && offset % window_steps == options.acquisition_len / 2) {
+        std::copy(&state.window_mid_beta[at], &state.window_mid_beta[at] + STATES, metrics);
+      }
+    };
+    const bool exact = options.first_boundary == FIRST_EXACT;
+    const int reach = options.acquisition_len / 2;
+
+    // Exact values come from one pass each way, acquired values from a short run per boundary
+    first_alpha_.assign(static_cast<size_t>(lanes) * STATES, 0);
+    int64_t running[STATES];
+    start_alpha(running, 0);
+    int position = 0;
+    for (int lane = 1; lane < lanes && options.first_lane_start && first_values; ++lane) {
+      const int boundary = lane * radix4_steps;
+      if (!exact) {
+        position = std::max(0, boundary - reach);
+        start_alpha(running, position);
+      }
+      forward(running, position, boundary);
+      position = boundary;
+      std::copy(running, running + STATES, &first_alpha_[static_cast<size_t>(lane) * STATES]);
+    }
+    first_beta_.assign(static_cast<size_t>(lanes) * num_windows * STATES, 0);
+    start_beta(running, total_steps);
+    position = total_steps;
+    for (int lane = lanes - 1; lane >= 0; --lane) {
+      for (int w = num_windows - 1; w >= 0; --w) {
+        const int boundary = lane * radix4_steps + std::min((w + 1) * window_steps, radix4_steps);
+        if (!exact) {
+          position = std::min(total_steps, boundary + reach);
+          start_beta(running, position);
+        }
+        backward(running, position, boundary);
+        position = boundary;
+        std::copy(running, running + STATES, &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES]);
+      }
+    }
+  }
+
   for (int lane = 0; lane < lanes; ++lane) {
     const int base = lane * seg_len;
 
@@ -160,7 +287,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
       if (lane == 0) {
         alpha[s] = s == 0 ? 0 : impossible;
       } else if (first_of_code) {
-        alpha[s] = 0;
+        alpha[s] = first_values ? first_alpha_[static_cast<size_t>(lane) * STATES + s] : 0;
       } else {
         alpha[s] = state.lane_end_alpha[static_cast<size_t>(lane - 1) * STATES + s];
       }
@@ -177,9 +304,9 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
         int* inputs = &step_inputs_[static_cast<size_t>(t - first_step) * 4];
         const int j0 = base + 2 * t;
         inputs[0] = apri_sum(j0);
-        inputs[1] = saturate(request.par[j0], chan_max);
+        inputs[1] = saturate(request.par[j0], chan_max) * unit;
         inputs[2] = apri_sum(j0 + 1);
-        inputs[3] = saturate(request.par[j0 + 1], chan_max);
+        inputs[3] = saturate(request.par[j0 + 1], chan_max) * unit;
         branch_costs(inputs, cost);
 
         for (int target = 0; target < STATES; ++target) {
@@ -206,6 +333,10 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
         std::copy(tail_beta, tail_beta + STATES, beta);
       } else if (first_of_code) {
         std::fill(beta, beta + STATES, 0);
+        if (first_values) {
+          const int64_t* stored = &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES];
+          std::copy(stored, stored + STATES, beta);
+        }
       } else if (!last_window) {
         const int64_t* stored = &state.window_beta[(static_cast<size_t>(lane) * num_windows + w + 1) * STATES];
         std::copy(stored, stored + STATES, beta);
@@ -213,9 +344,16 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
         const int64_t* stored = &state.window_beta[static_cast<size_t>(lane + 1) * num_windows * STATES];
         std::copy(stored, stored + STATES, beta);
       }
+      if (later_values && !(lane == lanes - 1 && last_window)) {
+        const int64_t* acquired = &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES];
+        std::copy(acquired, acquired + STATES, beta);
+      }
 
       // Backward with soft output, descending steps
       for (int t = end_step - 1; t >= first_step; --t) {
+        if (!new_window_mid_beta_.empty() && t + 1 == first_step + options.acquisition_len / 2) {
+          std::copy(beta, beta + STATES, &new_window_mid_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES]);
+        }
         const int64_t* row = &alpha_rows_[static_cast<size_t>(t - first_step) * STATES];
         const int* inputs = &step_inputs_[static_cast<size_t>(t - first_step) * 4];
         branch_costs(inputs, cost);
@@ -248,8 +386,8 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
           const int j = base + 2 * t + b;
           const int64_t lambda = best[b][1] - best[b][0];
           if (lambda < -lambda_limit || lambda >= lambda_limit) ++range_violations_;
-          int64_t extrinsic = lambda - inputs[2 * b];
-          if (!request.scale_off) extrinsic = floor_div4(3 * extrinsic + 2);
+          int64_t extrinsic = lambda - (options.extrinsic_from_sum ? raw_sum(j) : inputs[2 * b]);
+          if (!request.scale_off) extrinsic = scale_extrinsic(extrinsic, options.ext_rounding);
           ext[j] = static_cast<int>(std::max<int64_t>(-ext_max, std::min<int64_t>(ext_max, extrinsic)));
           hard[j] = lambda < 0 ? 1 : 0;
           if (lambda_out) lambda_out[j] = static_cast<int>(lambda);
@@ -286,6 +424,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
 
   state.lane_end_alpha.swap(new_end_alpha_);
   state.window_beta.swap(new_window_beta_);
+  state.window_mid_beta.swap(new_window_mid_beta_);
   state.filled = true;
 }
 

@@ -10,10 +10,43 @@ namespace htd_model {
 
 // BUILD CONFIGURATION AND DERIVED NUMERICS
 
+// Departures from the RTL numerics, used by the coding-performance runs.
+// The defaults give the RTL decoder.
+enum ExtRounding {
+  ROUND_HALF_UP = 0,    // (3*Le + 2) >>> 2
+  ROUND_HALF_AWAY = 1,  // sign(Le) * ((3*|Le| + 2) >> 2)
+  ROUND_FLOOR = 2,      // (3*Le) >>> 2
+  ROUND_TO_ZERO = 3     // sign(Le) * ((3*|Le|) >> 2)
+};
+
+// Boundary values of halves 0 and 1
+enum FirstBoundary {
+  FIRST_ZERO = 0,     // all zero
+  FIRST_EXACT = 1,    // from recursions over the whole block
+  FIRST_ACQUIRE = 2   // from recursions over acquisition_len steps beyond the boundary, started at zero
+};
+
+constexpr int UNBOUNDED = 1 << 20;  // saturation limit that is never reached
+
+struct NumericsOptions {
+  bool saturate_apri = true;          // A = sat(sys + La), else A = sys + La
+  bool extrinsic_from_sum = false;    // Le = Lambda - (sys + La), never the saturated A
+  int ext_max = 127;                  // extrinsic saturation, UNBOUNDED for none
+  int ext_fraction_bits = 0;          // extra LSBs kept on La, Le and the metrics
+  int ext_rounding = ROUND_HALF_UP;   // rounding of the 0.75 scaling
+  bool finite_impossible = true;      // IMPOSSIBLE start metrics, else far beyond any path
+  bool tail_impossible = true;        // tail start at IMPOSSIBLE, else far beyond any path
+  int first_boundary = FIRST_ZERO;
+  int acquisition_len = 16;           // trellis steps, even
+  bool first_lane_start = true;       // false keeps the zero forward start of lanes p > 0 in halves 0 and 1
+  bool acquire_every_half = false;    // later halves acquire from stored values, FIRST_ACQUIRE only
+};
+
 struct Config {
   int num_siso = 16;    // S: 1, 2, 4, 8 or 16
   int window_len = 32;  // W in trellis steps, any even value (build uses 16, 32, 64)
   int llr_width = 6;    // 5 to 8
+  NumericsOptions options;
 };
 
 struct Numerics {
@@ -222,7 +255,8 @@ struct NiiState {
   int k = 0, p = 0, window_len = 0, num_windows = 0;
   bool filled = false;
   std::vector<int64_t> lane_end_alpha;  // [lane][state], alpha at step M
-  std::vector<int64_t> window_beta;     // [lane][window][state], beta at step w*W after the limit
+  std::vector<int64_t> window_beta;      // [lane][window][state], beta at step w*W after the limit
+  std::vector<int64_t> window_mid_beta;  // [lane][window][state], beta at step w*W + acquisition_len
 };
 
 // One half of one code at SISO-array level, all arrays in that code's
@@ -265,6 +299,9 @@ class SisoArrayModel {
   std::vector<int> step_inputs_;
   std::vector<int64_t> new_end_alpha_;
   std::vector<int64_t> new_window_beta_;
+  std::vector<int64_t> new_window_mid_beta_;
+  std::vector<int64_t> first_alpha_;  // [lane][state]
+  std::vector<int64_t> first_beta_;   // [lane][window][state]
 };
 
 struct HalfOutput {
