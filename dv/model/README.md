@@ -12,7 +12,7 @@ parameters are passed at run time in `Config` (`num_siso`, `window_len`,
 | --- | --- |
 | `make -C dv/model` | `build/model/libhtd_model.a` |
 | `make -C dv/model test` | builds and runs the self-tests, last line `N passed, N failed` |
-| `make -C dv/model perf` | builds `build/model/model_perf` |
+| `make -C dv/model perf` | builds `build/model/model_perf`, and runs it with `PERF_ARGS` when set |
 | `make -C dv/model cases` | rewrites the boundary-bound cases in `dv/tests/cases` |
 
 `BUILD=<dir>` moves the output folder.
@@ -94,4 +94,9 @@ window in descending step order, and testbenches compare by position.
 `model_perf` runs the fixed-point and floating-point decoders on the same
 noisy blocks and reports the Eb/N0 at which each reaches a frame error rate of
 1e-2. Both decoders use the same iteration count, CRC stop and extrinsic
-scaling. `model_perf --help` lists the options for block counts and the sweep.
+scaling. `model_perf --help` lists the options for block counts, the sweep,
+threads and the numerics variants (`--variant NAME` followed by its options,
+which set fields of `NumericsOptions`; the defaults are the RTL numerics).
+`make perf PERF_ARGS="..."` builds the program and runs it. The measured
+losses and the commands that produced them are in the coding performance
+section of `doc/verification.rst`.
