@@ -100,17 +100,20 @@ puts $out "flops $flops"
 puts $out "latches $latches"
 
 # RESET NET PATHS
-# The synchronized reset also feeds a few data pins (stream and APB ready). Before placement its
-# net drives every asynchronous clear without a buffer tree, which puts nanoseconds of slew delay
-# on those paths. They are reported here and then excluded, and the placed design times them.
-puts $out [format "raw_worst_setup_slack_ps %.1f" [sta::worst_slack -corner $corner -max]]
-set reset_sources [dict get $unit_regs u_reset_sync]
+# The synchronized reset drives only asynchronous clears, whose recovery and removal checks wait
+# for the placed design with its buffered reset net. The synchronizer stages reach data pins only
+# inside the synchronizer (the next stage and the in-service flags), and those paths are timed.
+set reset_sources {}
+foreach reg [dict get $unit_regs u_reset_sync] {
+  if {[string match "*sync_q*" [get_full_name $reg]]} {
+    lappend reset_sources $reg
+  }
+}
 set reset_ends [sta::find_timing_paths -corner $corner -path_delay max -from $reset_sources \
   -group_path_count 1000 -endpoint_path_count 1 -unique_paths_to_endpoint]
 puts $out "reset_data_endpoints [llength $reset_ends]"
 report_checks -corner $corner -path_delay max -from $reset_sources -group_path_count 1 \
   -fields {fanout cap slew} -format full > $paths_file
-set_false_path -from $reset_sources
 
 # SUMMARY
 puts $out [format "worst_setup_slack_ps %.1f" [sta::worst_slack -corner $corner -max]]
