@@ -117,6 +117,51 @@ lives in even bank ``p`` at row ``a``, position ``p*M + 2a + 1`` in odd bank
 ``p`` at row ``a``. Lane ``p`` handles positions ``p*M + 2t`` and
 ``p*M + 2t + 1`` in radix-4 step ``t``, for ``t = 0 .. L-1`` with ``L = M/2``.
 
+SISO local stores
+-----------------
+
+Each SISO holds a window buffer (the a priori sums, channel LLRs and old hard
+bits of a radix-4 step, 40 bits at LLR_WIDTH=6) and an alpha stack (eight
+10-bit forward metrics), each ``W`` rows deep and double-buffered by window.
+Both sit behind ``htd_ram_1r1w`` with ``PREFER_MACRO`` set, so the macro build
+maps them to one-read one-write register files whenever they have 32 rows or
+more. The read and write behaviour is that of the flop array (registered read,
+old contents on a read of the address written in the same cycle), so the
+schedule does not change.
+
+We moved them out of flops after the S=16 synthesis (``make synth``) showed
+that they held 61,440 of the design's 128,430 flops: 3,840 of the 5,546 flops
+of every lane at W=32. ASAP7 has no enable flop, so each stored bit costs a flop,
+a hold multiplexer and its share of a 32:1 read multiplexer. One 32x46
+register file is 6.08 um by 16.8 um (102 um^2), while the 1,280 flops of a
+window buffer alone take 373 um^2 before their multiplexers. With the change
+the S=16 build has 603,366 cells and 66,103 flops instead of 929,001 and
+128,430, and 48 more macros, with positive setup slack at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - W
+     - Window buffer
+     - Alpha stack
+     - Macros per lane
+   * - 16
+     - flops (16 rows)
+     - flops (16 rows)
+     - 0
+   * - 32
+     - one 32x46
+     - two 32x46
+     - 3
+   * - 64
+     - one 64x64
+     - two 64x64 (above 4,096 bits in every build)
+     - 3
+
+At W=16 a store would fill less than half of the smallest register file, so it
+stays in flops. At LLR_WIDTH=8 the window buffer is 52 bits wide and the tiling
+in ``htd_ram_tile_pkg`` picks the cheapest set of tiles.
+
 QPP address generation
 ----------------------
 
