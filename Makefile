@@ -101,9 +101,13 @@ coverage:
 synth:
 	NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) NUM_CORES=4 syn/run_synth.sh
 
+# Layout of the S=4 build, one block at a time. PNR_STEP=synth stops after synthesis.
+BLOCK ?= htd_turbo_decoder
+PNR_STEP ?= finish
+
 pnr:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=4 \
-	  NUM_SISO=4 WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) finish
+	  NUM_SISO=4 WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) BLOCK=$(BLOCK) $(PNR_STEP)
 
 MUTANT_JOBS ?= 6
 

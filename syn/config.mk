@@ -3,11 +3,14 @@ NUM_SISO ?= 16
 WINDOW_LEN ?= 32
 LLR_WIDTH ?= 6
 
+# The top or one of its units, laid out on its own
+BLOCK ?= htd_turbo_decoder
+
 HTD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = htd_turbo_decoder
-export DESIGN_NICKNAME = htd_turbo_decoder
+export DESIGN_NAME = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)
 export FLOW_VARIANT = s$(NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH)
 export WORK_HOME = $(HTD_ROOT)/build/syn
 

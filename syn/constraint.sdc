@@ -1,5 +1,3 @@
-current_design htd_turbo_decoder
-
 set clk_period 2604
 set io_budget 0.4
 
@@ -19,7 +17,9 @@ set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 
 # RESET
-# rst_n is asynchronous to clk and reaches only the asynchronous clears of the reset
-# synchronizer, so paths from it are not timed. The synchronized reset is timed by recovery
-# and removal checks.
-set_false_path -from [get_ports rst_n]
+# Where the block holds the reset synchronizer, rst_n is asynchronous to clk and reaches only the
+# synchronizer's asynchronous clears, so paths from it are not timed. In a unit, rst_n is the
+# synchronized reset and keeps its input delays, so recovery and removal checks time it.
+if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
