@@ -5,7 +5,9 @@
 #include <sstream>
 
 #include "Vhtd_turbo_decoder.h"
+#ifndef HTD_TB_NETLIST
 #include "Vhtd_turbo_decoder__Dpi.h"
+#endif
 #include "verilated.h"
 #if VM_TRACE
 #include "verilated_fst_c.h"
@@ -125,6 +127,10 @@ Env::Env(int argc, char** argv) {
   dut_ = new Vhtd_turbo_decoder{context_};
   active_env = this;
   verbose_ = has_plusarg("verbose");
+#ifdef HTD_TB_NETLIST
+  // The flat netlist has no units to bind the monitors into, so the port checks decide alone.
+  monitor_enabled_ = false;
+#endif
 #if VM_TRACE
   if (has_plusarg("trace")) {
     context_->traceEverOn(true);
