@@ -14,7 +14,7 @@ UNIT_TESTS := $(sort $(dir $(wildcard dv/units/*/Makefile)))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test test-units test-model test-top test-long formal coverage mutants synth pnr perf clean test-params $(UNIT_TARGETS) $(FORMAL_TARGETS) $(PARAM_RUNS)
+.PHONY: all lint elab test test-units test-model test-top test-long formal coverage mutants synth pnr pnr-report gate-test gate-reset perf clean test-params $(UNIT_TARGETS) $(FORMAL_TARGETS) $(PARAM_RUNS)
 
 all: lint elab test
 
@@ -104,10 +104,33 @@ synth:
 # Layout of the S=4 build, one block at a time. PNR_STEP=synth stops after synthesis.
 BLOCK ?= htd_turbo_decoder
 PNR_STEP ?= finish
+PNR_CONFIG := s4_w$(WINDOW_LEN)_l$(LLR_WIDTH)
+PNR_BLOCKS ?= htd_reset_sync htd_regs htd_llr_loader htd_iter_ctrl htd_qpp_agu htd_perm_net \
+  htd_siso htd_siso_array htd_ext_mem htd_crc htd_output
+PNR_FLOW := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  NUM_CORES=4 NUM_SISO=4 WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) BLOCK=$(BLOCK)
 
 pnr:
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=4 \
-	  NUM_SISO=4 WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) BLOCK=$(BLOCK) $(PNR_STEP)
+	$(PNR_FLOW) $(PNR_STEP)
+ifeq ($(PNR_STEP),finish)
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=htd_pnr_signoff
+	python3 syn/pnr_report.py $(CURDIR)/build/syn $(PNR_CONFIG) $(BLOCK)
+endif
+
+pnr-report:
+	python3 syn/pnr_report.py $(CURDIR)/build/syn $(PNR_CONFIG) $(PNR_BLOCKS)
+
+# GATE-LEVEL SIMULATION
+# Outside CI, on the netlist that make synth wrote for the same build.
+GATE_NETLIST ?= $(CURDIR)/build/syn/results/asap7/$(TOP)/$(CONFIG)/1_2_yosys.v
+
+gate-test:
+	$(MAKE) -C dv/gate test BUILD=$(BUILD)/gate_$(CONFIG) NETLIST=$(GATE_NETLIST) JOBS=2 \
+	  NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH)
+
+gate-reset:
+	$(MAKE) -C dv/gate reset BUILD=$(BUILD)/gate_$(CONFIG) NETLIST=$(GATE_NETLIST) \
+	  NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH)
 
 MUTANT_JOBS ?= 6
 

@@ -24,6 +24,12 @@ export VERILOG_DEFINES = -DHTD_NUM_SISO=$(NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LE
 export SDC_FILE = $(HTD_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
+# The SISO array is laid out without its lanes, whose connections become ports, and one lane
+# is laid out as htd_siso.
+ifeq ($(BLOCK),htd_siso_array)
+export SYNTH_BLACKBOXES = htd_siso
+export SYNTH_CANONICALIZE_TCL = $(HTD_ROOT)/syn/siso_array_cut.tcl
+endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096

@@ -1,0 +1,94 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set report_file $::env(REPORTS_DIR)/htd_pnr_signoff.rpt
+set paths_file $::env(REPORTS_DIR)/htd_pnr_signoff_paths.rpt
+
+set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set out [open $report_file w]
+puts $out "design [current_design]"
+puts $out [format "period_ps %.0f" [sta::time_sta_ui [[lindex [all_clocks] 0] period]]]
+
+# CELLS AND AREA
+# Fill, tap and other physical-only cells are left out of the count and the area.
+set physical_only [find_physical_only_masters]
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[lsearch -exact $physical_only $master] >= 0} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out [format "area_um2 %.2f" $area]
+
+# ROUTING
+# A signal net with two or more pins and no wire is counted as unrouted.
+set signal_nets 0
+set unrouted_nets 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+    puts $out "unrouted_net [$net getName]"
+  }
+}
+puts $out "signal_nets $signal_nets"
+puts $out "unrouted_nets $unrouted_nets"
+
+# TIMING PER CORNER
+# Setup and hold include the recovery and removal checks of the asynchronous clears.
+foreach corner $::env(CORNERS) {
+  set key [string tolower $corner]
+  puts $out [format "setup_ws_%s_ps %.1f" $key [sta::time_sta_ui [sta::worst_slack -corner $corner -max]]]
+  puts $out [format "setup_tns_%s_ps %.1f" $key [sta::time_sta_ui [sta::total_negative_slack -corner $corner -max]]]
+  puts $out [format "hold_ws_%s_ps %.1f" $key [sta::time_sta_ui [sta::worst_slack -corner $corner -min]]]
+  puts $out [format "hold_tns_%s_ps %.1f" $key [sta::time_sta_ui [sta::total_negative_slack -corner $corner -min]]]
+  report_checks -corner $corner -path_delay max -group_path_count 3 \
+    -fields {fanout cap slew} -format full_clock_expanded >> $paths_file
+  report_checks -corner $corner -path_delay min -group_path_count 3 \
+    -fields {fanout cap slew} -format full_clock_expanded >> $paths_file
+}
+puts $out "setup_violations [sta::endpoint_violation_count max]"
+puts $out "hold_violations [sta::endpoint_violation_count min]"
+
+# RESET INPUT
+# In a unit, rst_n is the synchronized reset and its worst paths end on the asynchronous clears
+# (recovery and removal) or on the few data pins it feeds. At the top it is not timed.
+foreach delay {max min} {
+  set path_ends [find_timing_paths -from [get_ports rst_n] -path_delay $delay -group_path_count 1]
+  if {[llength $path_ends] == 0} {
+    puts $out "reset_${delay}_slack_ps none"
+  } else {
+    set path_end [lindex $path_ends 0]
+    puts $out [format "reset_%s_slack_ps %.1f %s" $delay [sta::time_sta_ui [$path_end slack]] \
+      [string map {" " "_"} [get_full_name [get_property $path_end endpoint]]]]
+  }
+}
+
+# ELECTRICAL
+puts $out "max_slew_violations [sta::max_slew_violation_count]"
+puts $out "max_cap_violations [sta::max_capacitance_violation_count]"
+puts $out "max_fanout_violations [sta::max_fanout_violation_count]"
+puts $out "end"
+close $out
