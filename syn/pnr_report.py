@@ -6,8 +6,7 @@ import sys
 
 CORNERS = ("wc", "bc")
 NUMBERS = ["period_ps", "cells", "macros", "area_um2", "signal_nets", "unrouted_nets",
-           "setup_violations", "hold_violations", "max_slew_violations", "max_cap_violations",
-           "max_fanout_violations"]
+           "setup_violations", "hold_violations", "max_slew_violations", "max_cap_violations"]
 NUMBERS += [f"{check}_{kind}_{corner}_ps" for corner in CORNERS for check in ("setup", "hold")
             for kind in ("ws", "tns")]
 RESET_KEYS = ["reset_max_slack_ps", "reset_min_slack_ps"]

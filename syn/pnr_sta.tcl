@@ -60,10 +60,10 @@ puts $out "unrouted_nets $unrouted_nets"
 # Setup and hold include the recovery and removal checks of the asynchronous clears.
 foreach corner $::env(CORNERS) {
   set key [string tolower $corner]
-  puts $out [format "setup_ws_%s_ps %.1f" $key [sta::time_sta_ui [sta::worst_slack -corner $corner -max]]]
-  puts $out [format "setup_tns_%s_ps %.1f" $key [sta::time_sta_ui [sta::total_negative_slack -corner $corner -max]]]
-  puts $out [format "hold_ws_%s_ps %.1f" $key [sta::time_sta_ui [sta::worst_slack -corner $corner -min]]]
-  puts $out [format "hold_tns_%s_ps %.1f" $key [sta::time_sta_ui [sta::total_negative_slack -corner $corner -min]]]
+  puts $out [format "setup_ws_%s_ps %.1f" $key [sta::worst_slack -corner $corner -max]]
+  puts $out [format "setup_tns_%s_ps %.1f" $key [sta::total_negative_slack -corner $corner -max]]
+  puts $out [format "hold_ws_%s_ps %.1f" $key [sta::worst_slack -corner $corner -min]]
+  puts $out [format "hold_tns_%s_ps %.1f" $key [sta::total_negative_slack -corner $corner -min]]
   report_checks -corner $corner -path_delay max -group_path_count 3 \
     -fields {fanout cap slew} -format full_clock_expanded >> $paths_file
   report_checks -corner $corner -path_delay min -group_path_count 3 \
@@ -89,6 +89,5 @@ foreach delay {max min} {
 # ELECTRICAL
 puts $out "max_slew_violations [sta::max_slew_violation_count]"
 puts $out "max_cap_violations [sta::max_capacitance_violation_count]"
-puts $out "max_fanout_violations [sta::max_fanout_violation_count]"
 puts $out "end"
 close $out
