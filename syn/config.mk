@@ -3,14 +3,18 @@ NUM_SISO ?= 16
 WINDOW_LEN ?= 32
 LLR_WIDTH ?= 6
 
-# The top or one of its units, laid out on its own
+# The top or one of its units, laid out on its own. BLOCK_PARAMS sets the parameters of a
+# parameterized block as name and value pairs (DEPTH 24 WIDTH 128).
 BLOCK ?= htd_turbo_decoder
+BLOCK_PARAMS ?=
+HTD_SPACE := $() $()
 
 HTD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(BLOCK)
-export DESIGN_NICKNAME = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)$(if $(strip $(BLOCK_PARAMS)),_$(subst $(HTD_SPACE),_,$(strip $(BLOCK_PARAMS))))
+export VERILOG_TOP_PARAMS = $(BLOCK_PARAMS)
 export FLOW_VARIANT = s$(NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH)
 export WORK_HOME = $(HTD_ROOT)/build/syn
 
@@ -24,11 +28,24 @@ export VERILOG_DEFINES = -DHTD_NUM_SISO=$(NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LE
 export SDC_FILE = $(HTD_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
-# The SISO array is laid out without its lanes, whose connections become ports, and one lane
-# is laid out as htd_siso.
+# Units past about 40,000 cells are laid out without the instances below, which are laid out on
+# their own, and one layout stands for all instances with the same parameters.
 ifeq ($(BLOCK),htd_siso_array)
-export SYNTH_BLACKBOXES = htd_siso
-export SYNTH_CANONICALIZE_TCL = $(HTD_ROOT)/syn/siso_array_cut.tcl
+HTD_CUT_MODULES = htd_siso
+endif
+ifeq ($(BLOCK),htd_ext_mem)
+HTD_CUT_MODULES = htd_ram_1r1w
+endif
+
+# The add-compare-select units of a lane are combinational, so the block budget would not time
+# them, and only the lane's RAMs are cut out.
+ifeq ($(BLOCK),htd_siso)
+HTD_CUT_MODULES = htd_ram_1r1w
+endif
+ifneq ($(HTD_CUT_MODULES),)
+export HTD_CUT_MODULES
+export SYNTH_BLACKBOXES = $(HTD_CUT_MODULES)
+export SYNTH_CANONICALIZE_TCL = $(HTD_ROOT)/syn/cut_blocks.tcl
 endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -74,9 +74,14 @@ puts $out "hold_violations [sta::endpoint_violation_count min]"
 
 # RESET INPUT
 # In a unit, rst_n is the synchronized reset and its worst paths end on the asynchronous clears
-# (recovery and removal) or on the few data pins it feeds. At the top it is not timed.
+# (recovery and removal) or on the few data pins it feeds. At the top it is not timed, and a
+# RAM block has no reset.
+set reset_ports [get_ports -quiet rst_n]
 foreach delay {max min} {
-  set path_ends [find_timing_paths -from [get_ports rst_n] -path_delay $delay -group_path_count 1]
+  set path_ends {}
+  if {[llength $reset_ports] > 0} {
+    set path_ends [find_timing_paths -from $reset_ports -path_delay $delay -group_path_count 1]
+  }
   if {[llength $path_ends] == 0} {
     puts $out "reset_${delay}_slack_ps none"
   } else {
