@@ -144,7 +144,10 @@ foreach unit [lsort [dict keys $unit_regs]] {
 }
 
 # BLOCK BREAKDOWN
-set block_names [lsort -unique [lmap key [dict keys $block_counts] {lindex $key 0}]]
+# Instance names keep their escaped brackets, so the key is split as a string, not as a list.
+set block_names [lsort -unique [lmap key [dict keys $block_counts] {
+  string range $key 0 [expr {[string last " " $key] - 1}]
+}]]
 foreach block $block_names {
   if {[dict get $block_counts "$block cells"] < 100} {
     continue
