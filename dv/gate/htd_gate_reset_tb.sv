@@ -97,6 +97,8 @@ module htd_gate_reset_tb;
       @(negedge clk);
     end
     check_known("last reset", RESET_CYCLES - 1);
+    $display("  note: in reset apb_pready=%b apb_pslverr=%b llr_tready=%b hard_tvalid=%b hard_tlast=%b irq=%b",
+             apb_pready, apb_pslverr, llr_tready, hard_tvalid, hard_tlast, irq);
 
     rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
