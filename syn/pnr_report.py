@@ -97,7 +97,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work", type=pathlib.Path, help="flow WORK_HOME")
     parser.add_argument("variant")
-    parser.add_argument("blocks", nargs="+")
+    parser.add_argument("blocks", nargs="+", help="block names, with _NAME_VALUE for parameters")
     args = parser.parse_args()
 
     header = ("block", "cells", "area_um2", "routed", "drc", "setup_wc", "hold_wc", "setup_bc",
@@ -109,7 +109,7 @@ def main():
         logs = args.work / "logs" / "asap7" / block / args.variant
         try:
             row = read_signoff(reports / "htd_pnr_signoff.rpt")
-            if row["design"] != block:
+            if block != row["design"] and not block.startswith(row["design"] + "_"):
                 raise ReportError(f"{reports}: report is for {row['design']}")
             row["drc"] = read_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
         except ReportError as error:
