@@ -76,9 +76,9 @@ module htd_gate_reset_tb;
     if ($isunknown(control)) begin
       errors++;
       if (errors <= 20) begin
-        $display("  error: %s cycle %0d: apb_pready=%b apb_pslverr=%b llr_tready=%b hard_tvalid=%b hard_tlast=%b irq=%b",
-                 phase, cycle, apb_pready, apb_pslverr, llr_tready, hard_tvalid, hard_tlast,
-                 irq);
+        $display(
+            "  error: %s cycle %0d: apb_pready=%b apb_pslverr=%b llr_tready=%b hard_tvalid=%b hard_tlast=%b irq=%b",
+            phase, cycle, apb_pready, apb_pslverr, llr_tready, hard_tvalid, hard_tlast, irq);
       end
     end
   endtask
@@ -88,8 +88,9 @@ module htd_gate_reset_tb;
     for (int unsigned cycle = 0; cycle < POWER_UP_CYCLES; cycle++) begin
       @(negedge clk);
     end
-    $display("  note: before reset apb_pready=%b apb_pslverr=%b llr_tready=%b hard_tvalid=%b hard_tlast=%b irq=%b",
-             apb_pready, apb_pslverr, llr_tready, hard_tvalid, hard_tlast, irq);
+    $display(
+        "  note: before reset apb_pready=%b apb_pslverr=%b llr_tready=%b hard_tvalid=%b hard_tlast=%b irq=%b",
+        apb_pready, apb_pslverr, llr_tready, hard_tvalid, hard_tlast, irq);
 
     // Sampled at the falling edge, away from the register outputs' changes
     rst_n = 1'b0;
@@ -97,8 +98,9 @@ module htd_gate_reset_tb;
       @(negedge clk);
     end
     check_known("last reset", RESET_CYCLES - 1);
-    $display("  note: in reset apb_pready=%b apb_pslverr=%b llr_tready=%b hard_tvalid=%b hard_tlast=%b irq=%b",
-             apb_pready, apb_pslverr, llr_tready, hard_tvalid, hard_tlast, irq);
+    $display(
+        "  note: in reset apb_pready=%b apb_pslverr=%b llr_tready=%b hard_tvalid=%b hard_tlast=%b irq=%b",
+        apb_pready, apb_pslverr, llr_tready, hard_tvalid, hard_tlast, irq);
 
     rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
@@ -106,8 +108,9 @@ module htd_gate_reset_tb;
       check_known("after reset", cycle);
     end
 
-    $display("  note: after reset apb_pready=%b apb_pslverr=%b llr_tready=%b hard_tvalid=%b hard_tlast=%b irq=%b",
-             apb_pready, apb_pslverr, llr_tready, hard_tvalid, hard_tlast, irq);
+    $display(
+        "  note: after reset apb_pready=%b apb_pslverr=%b llr_tready=%b hard_tvalid=%b hard_tlast=%b irq=%b",
+        apb_pready, apb_pslverr, llr_tready, hard_tvalid, hard_tlast, irq);
     if (errors == 0) begin
       $display("PASS gate_reset cycles=%0d", POWER_UP_CYCLES + RESET_CYCLES + IDLE_CYCLES);
     end else begin
