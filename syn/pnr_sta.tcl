@@ -22,7 +22,7 @@ set macros 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[lsearch -exact $physical_only $master] >= 0} {
+  if {[lsearch -exact $physical_only [$master getName]] >= 0} {
     continue
   }
   incr cells
