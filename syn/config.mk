@@ -3,11 +3,18 @@ NUM_SISO ?= 16
 WINDOW_LEN ?= 32
 LLR_WIDTH ?= 6
 
+# The top or one of its units, laid out on its own. BLOCK_PARAMS sets the parameters of a
+# parameterized block as name and value pairs (DEPTH 24 WIDTH 128).
+BLOCK ?= htd_turbo_decoder
+BLOCK_PARAMS ?=
+HTD_SPACE := $() $()
+
 HTD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = htd_turbo_decoder
-export DESIGN_NICKNAME = htd_turbo_decoder
+export DESIGN_NAME = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)$(if $(strip $(BLOCK_PARAMS)),_$(subst $(HTD_SPACE),_,$(strip $(BLOCK_PARAMS))))
+export VERILOG_TOP_PARAMS = $(BLOCK_PARAMS)
 export FLOW_VARIANT = s$(NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH)
 export WORK_HOME = $(HTD_ROOT)/build/syn
 
@@ -21,6 +28,25 @@ export VERILOG_DEFINES = -DHTD_NUM_SISO=$(NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LE
 export SDC_FILE = $(HTD_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
+# Units past about 40,000 cells are laid out without the instances below, which are laid out on
+# their own, and one layout stands for all instances with the same parameters.
+ifeq ($(BLOCK),htd_siso_array)
+HTD_CUT_MODULES = htd_siso
+endif
+ifeq ($(BLOCK),htd_ext_mem)
+HTD_CUT_MODULES = htd_ram_1r1w
+endif
+
+# The add-compare-select units of a lane are combinational, so the block budget would not time
+# them, and only the lane's RAMs are cut out.
+ifeq ($(BLOCK),htd_siso)
+HTD_CUT_MODULES = htd_ram_1r1w
+endif
+ifneq ($(HTD_CUT_MODULES),)
+export HTD_CUT_MODULES
+export SYNTH_BLACKBOXES = $(HTD_CUT_MODULES)
+export SYNTH_CANONICALIZE_TCL = $(HTD_ROOT)/syn/cut_blocks.tcl
+endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096
@@ -46,3 +72,7 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+export PRE_CTS_TCL = $(HTD_ROOT)/syn/repair_timing.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(HTD_ROOT)/syn/repair_timing.tcl
