@@ -18,7 +18,7 @@ REPORT_DIR := $(BUILD_DIR)/report
 DEFINES := -DHTD_NUM_SISO=$(NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) -DHTD_LLR_WIDTH=$(LLR_WIDTH)
 
 # SOURCES
-MONITORS := $(TB_DIR)/htd_tb_ext_monitor.sv $(TB_DIR)/htd_tb_half_monitor.sv
+MONITORS := $(wildcard $(TB_DIR)/htd_tb_*_monitor.sv)
 BINDS := $(TB_DIR)/htd_tb_binds.sv
 COVER_SV := $(COV_DIR)/htd_cover_points.sv $(COV_DIR)/htd_cover_binds.sv
 TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
@@ -26,7 +26,7 @@ MODEL_SOURCES := $(wildcard $(MODEL_DIR)/*.cpp)
 COVER_CPP := $(COV_DIR)/htd_cover_write.cpp
 DEPENDENCIES := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.f $(REPO)/rtl/checkers/*.sv) $(RTL_LIST) \
   $(MONITORS) $(BINDS) $(COVER_SV) $(TB_SOURCES) $(wildcard $(TB_DIR)/*.h) $(MODEL_SOURCES) \
-  $(MODEL_DIR)/htd_model.h $(COVER_CPP)
+  $(MODEL_DIR)/htd_model.h $(wildcard $(MODEL_DIR)/casegen/*.h) $(COVER_CPP)
 
 # Flags of the top-level testbench plus line and user coverage. Line coverage brings the branch points.
 VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \

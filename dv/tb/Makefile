@@ -26,8 +26,7 @@ DEFINES := -DHTD_NUM_SISO=$(NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) -DHTD_LLR_W
 RTL_ROOT ?= $(REPO)
 RTL_FLAGS ?= -f rtl/htd.f
 CHECKER_LIST := $(wildcard $(RTL_ROOT)/rtl/htd_checkers.f)
-MONITORS := $(TB_DIR)/htd_tb_ext_monitor.sv $(TB_DIR)/htd_tb_half_monitor.sv \
-  $(TB_DIR)/htd_tb_siso_monitor.sv
+MONITORS := $(wildcard $(TB_DIR)/htd_tb_*_monitor.sv)
 BINDS := $(TB_DIR)/htd_tb_binds.sv
 TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
 MODEL_SOURCES := $(wildcard $(MODEL_DIR)/*.cpp)
