@@ -425,7 +425,7 @@ Results
 -------
 
 The figures below were measured by ``make -C dv/coverage coverage`` in the
-default build (S=16, W=32, LLR_WIDTH=6) over the 49 tests of
+default build (S=16, W=32, LLR_WIDTH=6) over the 51 tests of
 ``dv/tb/tests.txt``. Files not listed are at 100 % line and branch coverage.
 
 .. list-table::
@@ -435,11 +435,11 @@ default build (S=16, W=32, LLR_WIDTH=6) over the 49 tests of
      - Line
      - Branch
    * - ``htd_iter_ctrl.sv``
-     - 22/24 (91.7 %)
-     - 46/50 (92.0 %)
+     - 22/22 (100 %)
+     - 41/42 (97.6 %)
    * - ``htd_llr_place.sv``
-     - 24/26 (92.3 %)
-     - 40/44 (90.9 %)
+     - 21/23 (91.3 %)
+     - 38/42 (90.5 %)
    * - ``htd_siso.sv``
      - 12/13 (92.3 %)
      - 29/30 (96.7 %)
@@ -447,14 +447,14 @@ default build (S=16, W=32, LLR_WIDTH=6) over the 49 tests of
      - 16/17 (94.1 %)
      - 13/14 (92.9 %)
    * - Total
-     - 417/423 (98.6 %)
-     - 554/564 (98.2 %)
+     - 420/424 (99.1 %)
+     - 555/562 (98.8 %)
 
 Three line points are excluded, the ``default`` arms of the state machines in
 ``htd_crc_second_pass``, ``htd_iter_ctrl`` and ``htd_output``. Every cover
 point was hit. The least hit were ``cp_abort_decoding`` (2),
-``cp_second_pass_queued`` (6), ``cp_status_aborted`` (8) and
-``cp_start_beside_output`` (18).
+``cp_second_pass_queued`` (6), ``cp_status_input_error`` (9) and
+``cp_iterations_7`` (11).
 
 Each uncovered point is a feature that no test reaches, a path that the
 current timing never takes, or an arm that the tool does not count.
@@ -465,21 +465,16 @@ current timing never takes, or an arm that the tool does not count.
    * - Location
      - Condition not reached
      - Reason
-   * - ``htd_llr_place.sv`` 165 to 169
+   * - ``htd_llr_place.sv`` 167 to 171
      - Abort of a loading job while a beat is at the head of the input buffer
      - Untested feature
-   * - ``htd_llr_place.sv`` 207
+   * - ``htd_llr_place.sv`` 209
      - ``sop`` beat ending a drop
      - Untested feature
-   * - ``htd_llr_place.sv`` 237
+   * - ``htd_llr_place.sv`` 240
      - Packet for no waiting job that is a single beat with ``llr_tlast``
      - Untested feature
-   * - ``htd_iter_ctrl.sv`` 224 to 230, 246
-     - ``STATE_HALF_START``, entered only when an interleaved half must wait
-       for ``agu_ctrl_ready``
-     - Not reached in any test. The AGU setup, at most 32 cycles by its
-       checker, is expected to end before the shortest half 0.
-   * - ``htd_iter_ctrl.sv`` 250
+   * - ``htd_iter_ctrl.sv`` 232
      - ``ext_ctrl_half_done`` while the CRC result of a natural half is still
        pending
      - Not reached in any test. The CRC result never came later than the

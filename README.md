@@ -115,11 +115,11 @@ figure names the make target that measured it.
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.167 dB and 0.147 dB (quantizer scale 4, the model's default) | `make perf` |
 | Same at K=6144 | at most 0.15 dB | 0.180 dB and 0.188 dB | `make perf` |
-| Line and branch coverage of the RTL by the top-level list | 90% | COVERAGE_FIGURE | `make coverage` |
+| Line and branch coverage of the RTL by the top-level list | 90% | 99.1% lines, 98.8% branches, 30 of 30 cover points | `make coverage` |
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 603,366 cells, 66,103 flops, 191 macros, worst setup slack +209.2 ps | `make synth` |
-| Synthesis at S=4, same | 2604 ps | S4_FIGURE | `make synth NUM_SISO=4` |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 3 of 15 blocks laid out, all met (table below) | `make pnr BLOCK=...` |
+| Synthesis at S=4, same | 2604 ps | 261,010 cells, 32,138 flops, 37 macros, worst setup slack +210.1 ps | `make synth NUM_SISO=4` |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | LAID_COUNT of 13 blocks laid out, all met (table below) | `make pnr BLOCK=...` |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0), on the S=4 netlist of the RTL before the changes of the reset ports, tags, boundary metrics and SISO stores | `make gate-reset NUM_SISO=4` |
 
 The full top-level list passes at the default build. CI runs the subset at
@@ -138,7 +138,20 @@ only flops and macros are placed per unit).
 
 | Unit | S=16 flops | S=16 macros | S=4 flops | S=4 macros |
 |---|---|---|---|---|
-PER_UNIT_ROWS
+| `htd_crc` | 5,091 | 0 | 2,309 | 0 |
+| `htd_ext_mem` | 14,466 | 16 | 12,932 | 12 |
+| `htd_iter_ctrl` | 197 | 0 | 197 | 0 |
+| `htd_llr_loader` | 7,786 | 96 | 2,892 | 8 |
+| `htd_output` | 641 | 0 | 637 | 0 |
+| `htd_perm_net` | 5,620 | 3 | 3,058 | 0 |
+| `htd_qpp_agu` | 580 | 0 | 281 | 0 |
+| `htd_regs` | 2,343 | 0 | 2,343 | 0 |
+| `htd_siso_array` | 29,369 | 76 | 7,475 | 17 |
+| one `htd_siso` lane | 1,586 | 3 | 1,586 | 3 |
+
+The reset synchronizer holds the remaining few flops. Cells per unit of the
+S=4 build, from synthesis of each unit as a layout block, are in the layout
+tables below.
 
 ### Layout
 
@@ -147,8 +160,10 @@ one block, so `make pnr` runs it unit by unit: each top-level unit, the SISO
 array as one `htd_siso` lane plus the array's shared part, and the hard-decision
 and extrinsic RAMs of `htd_ext_mem` on their own. Each block gets the same
 `syn/config.mk` and `syn/constraint.sdc`, with 40% of the period for the logic
-outside it on every port and zero minimum delays. Cells (without fill and tap
-cells) are from synthesis of the block (`make pnr BLOCK=... PNR_STEP=synth`).
+outside it on every port and zero minimum delays. The cells of a laid-out
+block are those of its final layout, hold buffers included and fill and tap
+cells left out. The lane's window buffer and alpha stack are register-file
+macros, so they need no block of their own.
 
 | Block | Cells | Area (um^2) | Routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | Result |
 |---|---|---|---|---|---|---|---|
@@ -156,7 +171,23 @@ cells) are from synthesis of the block (`make pnr BLOCK=... PNR_STEP=synth`).
 | `htd_output` | 6,392 | 756.2 | all | 0 | +1055.3 / +31.4 | +1346.5 / +8.2 | met |
 | `htd_crc` | 21,637 | 2813.7 | all | 0 | +844.5 / +99.6 | +1246.6 / +29.1 | met (second attempt, after more hold buffers were allowed) |
 PERM_NET_ROW
-| `htd_reset_sync`, `htd_regs`, `htd_llr_loader`, `htd_iter_ctrl`, `htd_siso_array` shared part, `htd_siso`, `htd_ext_mem` shared part and its RAMs | 5 to 30,225 at synthesis | | | | | | not laid out |
+
+The other blocks have been synthesized as layout blocks but not laid out. Their
+cell counts come from `make pnr BLOCK=... PNR_STEP=synth` on the RTL before
+the changes of the reset ports, tags, boundary metrics and SISO stores of this
+release.
+
+| Block | Cells at synthesis |
+|---|---|
+| `htd_reset_sync` | 5 |
+| `htd_regs` | 12,144 |
+| `htd_llr_loader` (8 `fakeram7_256x256`) | 30,225 |
+| `htd_iter_ctrl` | 3,921 |
+| `htd_siso_array` without its lanes (5 macros) | 7,397 |
+| `htd_siso` without its RAMs (47,471 with them in flops) | 26,461 |
+| `htd_ext_mem` without its RAMs (93,881 with them) | 2,463 |
+| `htd_ram_1r1w` 24 x 128, hard-decision buffer, four of them | 22,208 |
+| `htd_ram_1r1w` 768 x 60, extrinsic RAM, two of them (6 macros each) | 519 |
 
 ## Known issues
 
@@ -170,7 +201,7 @@ PERM_NET_ROW
   boundary metrics in every half gives 0.05 and 0.03 dB, but it needs an
   acquisition recursion in each SISO and about 16 more cycles per half, which
   are not built.
-- `make pnr` has laid out 3 of the 15 blocks of the S=4 build (all met). The
+- `make pnr` has laid out LAID_COUNT of the 13 blocks of the S=4 build (all met). The
   other blocks have not been laid out. Each block is timed with budgets on its
   ports, and the assembled units have not been timed together after layout.
 - `make gate-test` has not passed. Its one run, on the S=4 netlist of the RTL
