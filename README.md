@@ -119,7 +119,7 @@ figure names the make target that measured it.
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 603,366 cells, 66,103 flops, 191 macros, worst setup slack +209.2 ps | `make synth` |
 | Synthesis at S=4, same | 2604 ps | 261,010 cells, 32,138 flops, 37 macros, worst setup slack +210.1 ps | `make synth NUM_SISO=4` |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | LAID_COUNT of 13 blocks laid out, all met (table below) | `make pnr BLOCK=...` |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 3 of 13 blocks laid out, all met (table below) | `make pnr BLOCK=...` |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0), on the S=4 netlist of the RTL before the changes of the reset ports, tags, boundary metrics and SISO stores | `make gate-reset NUM_SISO=4` |
 
 The full top-level list passes at the default build. CI runs the subset at
@@ -170,7 +170,6 @@ macros, so they need no block of their own.
 | `htd_qpp_agu` | 3,162 | 403.6 | all | 0 | +1014.3 / +26.4 | +1323.1 / +6.3 | met |
 | `htd_output` | 6,392 | 756.2 | all | 0 | +1055.3 / +31.4 | +1346.5 / +8.2 | met |
 | `htd_crc` | 21,637 | 2813.7 | all | 0 | +844.5 / +99.6 | +1246.6 / +29.1 | met (second attempt, after more hold buffers were allowed) |
-PERM_NET_ROW
 
 The other blocks have been synthesized as layout blocks but not laid out. Their
 cell counts come from `make pnr BLOCK=... PNR_STEP=synth` on the RTL before
@@ -183,6 +182,7 @@ release.
 | `htd_regs` | 12,144 |
 | `htd_llr_loader` (8 `fakeram7_256x256`) | 30,225 |
 | `htd_iter_ctrl` | 3,921 |
+| `htd_perm_net` (layout started, detailed routing not finished) | 15,983 |
 | `htd_siso_array` without its lanes (5 macros) | 7,397 |
 | `htd_siso` without its RAMs (47,471 with them in flops) | 26,461 |
 | `htd_ext_mem` without its RAMs (93,881 with them) | 2,463 |
@@ -201,7 +201,7 @@ release.
   boundary metrics in every half gives 0.05 and 0.03 dB, but it needs an
   acquisition recursion in each SISO and about 16 more cycles per half, which
   are not built.
-- `make pnr` has laid out LAID_COUNT of the 13 blocks of the S=4 build (all met). The
+- `make pnr` has laid out 3 of the 13 blocks of the S=4 build (all met). The
   other blocks have not been laid out. Each block is timed with budgets on its
   ports, and the assembled units have not been timed together after layout.
 - `make gate-test` has not passed. Its one run, on the S=4 netlist of the RTL
