@@ -66,8 +66,8 @@ targets also use the OpenROAD flow scripts in `$FLOW_HOME` and Icarus Verilog.
 make -j8 lint elab test test-params test-macros formal coverage mutants JOBS=2
 ```
 
-This is what CI runs (`.ci/run`). The targets below the line of the table run
-outside CI.
+This is what CI runs (`.ci/run`). The targets of the table from `make
+test-long` on run outside CI.
 
 | Target | What it runs |
 |---|---|
