@@ -55,6 +55,34 @@ Job make_job(int k, uint64_t seed) {
 
 // CHAPTER EXAMPLES
 
+// Random inputs of one half: channel values within +-chan_range, a priori values within
+// +-apri_range, drawn in the order sys, apri, par per position and then the six tail values.
+struct HalfInputs {
+  std::vector<int> sys, apri, par, tail;
+
+  HalfInputs(Rng& rng, int k, int chan_range, int apri_range)
+      : sys(k), apri(k), par(k), tail(6) {
+    auto draw = [&](int range) { return static_cast<int>(rng.next_u64() % (2 * range + 1)) - range; };
+    for (int j = 0; j < k; ++j) {
+      sys[j] = draw(chan_range);
+      apri[j] = draw(apri_range);
+      par[j] = draw(chan_range);
+    }
+    for (auto& value : tail) value = draw(chan_range);
+  }
+
+  HalfRequest request(int k, int lanes) const {
+    HalfRequest result;
+    result.k = k;
+    result.p = lanes;
+    result.sys = sys.data();
+    result.apri = apri.data();
+    result.par = par.data();
+    result.tail = tail.data();
+    return result;
+  }
+};
+
 void test_chapter_examples() {
   // Single parity check, section 3.3.4: the state is the running parity
   Trellis parity_check;
@@ -321,23 +349,15 @@ void test_fixed_against_float_siso() {
     config.num_siso = 1;
     config.window_len = k;
     config.llr_width = 6;
-    std::vector<int> sys(k), apri(k), par(k), tail(6);
-    for (int j = 0; j < k; ++j) {
-      sys[j] = static_cast<int>(rng.next_u64() % 13) - 6;
-      apri[j] = static_cast<int>(rng.next_u64() % 13) - 6;
-      par[j] = static_cast<int>(rng.next_u64() % 13) - 6;
-    }
-    for (auto& value : tail) value = static_cast<int>(rng.next_u64() % 13) - 6;
+    const HalfInputs inputs(rng, k, 6, 6);
+    const std::vector<int>& sys = inputs.sys;
+    const std::vector<int>& apri = inputs.apri;
+    const std::vector<int>& par = inputs.par;
+    const std::vector<int>& tail = inputs.tail;
 
-    HalfRequest request;
-    request.k = k;
-    request.p = 1;
+    HalfRequest request = inputs.request(k, 1);
     request.half = 1;
     request.scale_off = true;
-    request.sys = sys.data();
-    request.apri = apri.data();
-    request.par = par.data();
-    request.tail = tail.data();
     NiiState state;
     const HalfOutput fixed = decode_half(config, request, state);
 
@@ -546,26 +566,16 @@ void test_extrinsic_excludes_own_input() {
   config.window_len = 16;
   const int k = 256;
   const int lanes = select_p(k, config.num_siso);
-  std::vector<int> sys(k), apri(k), par(k), tail(6);
-  for (int j = 0; j < k; ++j) {
-    sys[j] = static_cast<int>(rng.next_u64() % 63) - 31;
-    apri[j] = static_cast<int>(rng.next_u64() % 255) - 127;
-    par[j] = static_cast<int>(rng.next_u64() % 63) - 31;
-  }
-  for (auto& value : tail) value = static_cast<int>(rng.next_u64() % 63) - 31;
+  const HalfInputs inputs(rng, k, 31, 127);
+  const std::vector<int>& sys = inputs.sys;
+  const std::vector<int>& apri = inputs.apri;
 
   // Earlier halves fill the boundary state
   SisoArrayModel model(config);
   NiiState state;
   std::vector<int> ext(k);
   std::vector<uint8_t> hard(k);
-  HalfRequest request;
-  request.k = k;
-  request.p = lanes;
-  request.sys = sys.data();
-  request.apri = apri.data();
-  request.par = par.data();
-  request.tail = tail.data();
+  HalfRequest request = inputs.request(k, lanes);
   for (int half : {0, 2}) {
     request.half = half;
     model.run_half(request, state, ext.data(), hard.data());
@@ -694,22 +704,10 @@ void test_boundary_limit() {
   config.window_len = 16;
   const Numerics n = numerics(config);
   const int k = 136, lanes = 4, windows = 3;
-  std::vector<int> sys(k), apri(k), par(k), tail(6);
-  for (int j = 0; j < k; ++j) {
-    sys[j] = static_cast<int>(rng.next_u64() % 63) - 31;
-    apri[j] = static_cast<int>(rng.next_u64() % 255) - 127;
-    par[j] = static_cast<int>(rng.next_u64() % 63) - 31;
-  }
-  for (auto& value : tail) value = static_cast<int>(rng.next_u64() % 63) - 31;
+  const HalfInputs inputs(rng, k, 31, 127);
   std::vector<int> ext(k);
   std::vector<uint8_t> hard(k);
-  HalfRequest request;
-  request.k = k;
-  request.p = lanes;
-  request.sys = sys.data();
-  request.apri = apri.data();
-  request.par = par.data();
-  request.tail = tail.data();
+  HalfRequest request = inputs.request(k, lanes);
 
   SisoArrayModel model(config);
   NiiState state;
