@@ -126,7 +126,7 @@ PNR_CONFIG := s4_w$(WINDOW_LEN)_l$(LLR_WIDTH)
 space := $() $()
 PNR_NAME := $(BLOCK)$(if $(strip $(BLOCK_PARAMS)),_$(subst $(space),_,$(strip $(BLOCK_PARAMS))))
 PNR_BLOCKS ?= htd_reset_sync htd_regs htd_llr_loader htd_iter_ctrl htd_qpp_agu htd_perm_net \
-  htd_siso htd_ram_1r1w_DEPTH_32_WIDTH_40 htd_ram_1r1w_DEPTH_32_WIDTH_80 htd_siso_array \
+  htd_siso htd_siso_array \
   htd_ext_mem htd_ram_1r1w_DEPTH_24_WIDTH_128 htd_ram_1r1w_DEPTH_768_WIDTH_60 htd_crc htd_output
 PNR_FLOW := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   NUM_CORES=4 NUM_SISO=4 WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) BLOCK=$(BLOCK) \

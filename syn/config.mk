@@ -37,11 +37,7 @@ ifeq ($(BLOCK),htd_ext_mem)
 HTD_CUT_MODULES = htd_ram_1r1w
 endif
 
-# The add-compare-select units of a lane are combinational, so the block budget would not time
-# them, and only the lane's RAMs are cut out.
-ifeq ($(BLOCK),htd_siso)
-HTD_CUT_MODULES = htd_ram_1r1w
-endif
+# A lane keeps its window buffer and alpha stack, which are register-file macros in this build.
 ifneq ($(HTD_CUT_MODULES),)
 export HTD_CUT_MODULES
 export SYNTH_BLACKBOXES = $(HTD_CUT_MODULES)
