@@ -237,6 +237,205 @@ Input framing
    * - ``frame_reset_mid_packet``
      - Rest of a packet cut by reset is dropped
 
+Features and their tests
+------------------------
+
+The table maps each feature of the block to the section of the specification
+that defines it and to the top-level tests that check it. A test is listed
+only where its code asserts the behaviour, in the test body or through the
+checks that apply to every test (the common checks above). Tests that only
+drive a feature are left out. Tests in ``dv/tb/tests_long.txt`` run outside
+CI and are marked (long).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Defined in
+     - Tests
+     - What the tests check
+   * - K from 40 to 6144, all 188 sizes, QPP pair from the descriptor
+     - The code, QPP address generation (microarchitecture), Descriptor
+       validation (interface)
+     - ``mixed_all_sizes``, ``smoke``, ``corner_k544``, ``uc2_bitexact``,
+       ``mixed_random``
+     - Every legal K decodes to the model's hard bits and extrinsics in every
+       half with a random permutation pair, and K=1024 and K=6144 also with
+       the pairs of the LTE table. ``ctrl_job_cfg`` carries K, f1 and f2.
+   * - Run-time parallelism P
+     - Parallelism and memory layout (microarchitecture)
+     - ``corner_k40_p1``, ``corner_p_change``, ``mixed_all_sizes``
+     - P and the segment length of every job equal the model's choice. K=40
+       and K=48 run with P=1, and ``mixed_all_sizes`` reaches every P of the
+       build.
+   * - Radix-4 Max-Log-MAP with windows, boundary metrics, saturation and
+       0.75 scaling
+     - Numerics, Half-iteration schedule (microarchitecture)
+     - Every decoding test, in particular ``uc2_bitexact``, ``corner_k544``
+       and ``bound_two_step_window``
+     - Every write-back of every half matches the model in extrinsic, hard bit
+       and systematic LLR, and each position is written once per half.
+   * - Scaling off
+     - Registers (interface), Numerics (microarchitecture)
+     - ``inv_llr_doubling``, ``mixed_random``
+     - Extrinsics without scaling match the model, and doubled LLRs give
+       doubled extrinsics.
+   * - LLR convention
+     - LLR convention (interface), Numerics (microarchitecture)
+     - ``corner_most_negative``, ``corner_tail_saturated``,
+       ``corner_all_zero``
+     - The code ``-2^(LW-1)`` in every plane and in the tail decodes as
+       ``-(2^(LW-1) - 1)``. All-zero input decodes to zeros.
+   * - Packet layout
+     - Input stream (interface)
+     - Every decoding test
+     - The testbench fills the ignored elements past K and tail-beat LLRs 12
+       to 31 with random values in every packet, and the results still match
+       the model.
+   * - Framing errors
+     - Input stream (interface)
+     - ``frame_early_tlast``, ``frame_missing_tlast``, ``frame_tag_change``,
+       ``frame_sop_inside``, ``frame_sop_ends_drop``, ``frame_later_job``,
+       ``frame_unknown_tag``, ``frame_unknown_one_beat``,
+       ``frame_rejected_desc``, ``reg_status_w1c``
+     - Malformed packets complete INPUT_ERROR with zero halves and no output.
+       Packets for no waiting job and beats outside a packet set
+       ``UNKNOWN_PACKET``. A ``sop`` beat ends a drop, and every later job
+       decodes exactly.
+   * - Input back-pressure and rate
+     - Input stream (interface)
+     - ``frame_before_desc``, ``input_full_rate``, ``uc1_throughput``
+     - At most two beats are taken ahead of the descriptor. Loading and
+       dropping take one beat per cycle after the first beat is placed. A
+       K=6144 packet loads while the previous job decodes, which the
+       completion spacing requires.
+   * - Output stream and back-pressure
+     - Output stream (interface)
+     - Every decoding test, in particular ``robust_backpressure``,
+       ``mixed_random`` and ``uc2_bitexact``
+     - ``ceil(K/64)`` beats with ``sop``, tag and ``hard_tlast``, zero bits
+       past K, and a beat held stable while ``hard_tready`` is low.
+   * - Job ring and completion FIFO
+     - Job flow (interface)
+     - ``reg_level_full``, ``mixed_random``, every test
+     - Completions arrive in submission order. ``LEVEL`` counts 16 slots and
+       16 completions, a push to full slots gets ``pslverr`` and sets
+       ``SLOT_FULL``, and completions wait in their slots while the FIFO is
+       full.
+   * - Descriptor validation
+     - Descriptor validation (interface)
+     - ``mixed_rejected``, ``mixed_random``, ``frame_rejected_desc``
+     - Each rule gives REJECTED in order with zero halves, no decode and no
+       output, and no input is consumed. A legal pair that is not a
+       permutation completes and leaves later jobs exact.
+   * - Iteration limit of 1 to 8
+     - Early stop and iteration count (microarchitecture)
+     - ``mixed_iterations``
+     - Without early stop every job runs ``2*(iter_m1 + 1)`` halves with stop
+       reason 1.
+   * - CRC stop with either polynomial
+     - Early stop and iteration count, CRC (microarchitecture)
+     - ``stop_crc``, ``stop_crc_fail``, ``pair_crc_polys``,
+       ``inv_one_iteration``, ``corner_all_zero``
+     - A CRC stop happens only after a natural half that passes, and never on
+       data without a valid CRC. The CRC result of every OK job equals a
+       serial CRC of its output bits, also after an interleaved last half.
+       A CRC pass on the first half stops the job.
+   * - Agreement stop
+     - Early stop and iteration count (microarchitecture)
+     - ``stop_agree``, ``inv_one_iteration``, ``pair_long_short``
+     - Agreement stops after at least two halves, with the model's half count.
+   * - Both stop rules after the same half
+     - Early stop and iteration count (microarchitecture), Where requests
+       meet (interface)
+     - ``stop_same_half``
+     - On blocks where the model finds both rules true after one half, the
+       stop reason is CRC.
+   * - Next job without a bubble
+     - Half-iteration schedule (microarchitecture)
+     - ``stop_no_bubble``, ``uc1_throughput``
+     - The gap between jobs is at most the gap between halves plus 8 cycles,
+       and the gap between halves is at most 32 cycles.
+   * - Sustained throughput
+     - Half-iteration schedule (microarchitecture)
+     - ``uc1_throughput`` (12 blocks, 200 in long)
+     - Completion spacing at most 2900 cycles and SISO busy ratio at least
+       0.85 in the default build.
+   * - Abort
+     - Abort (interface)
+     - ``abort_queued``, ``abort_loading``, ``abort_loading_stream``,
+       ``abort_loaded``, ``abort_decoding``, ``abort_half_boundary``,
+       ``abort_output``, ``abort_no_match``
+     - ABORTED in order with the halves completed, CRC fail and stop reason
+       0, and no output. The rest of a loading packet is dropped, also when
+       beats stream in the cycle of the abort. An abort after the last-half
+       decision or of an unknown tag sets ``ABORT_NO_MATCH``. Later jobs
+       decode exactly.
+   * - Tags and tag reservation
+     - Job flow, Descriptor validation, Where requests meet (interface)
+     - ``tag_reuse_after_abort``, ``tag_reuse_two_aborts``, ``tag_duplicate``,
+       every test
+     - Completions and output packets carry their job's tag. A tag aborted
+       while queued is rejected until its stale packet is dropped or a later
+       job's packet loads. With two live jobs on one tag, packets and aborts
+       act on the older.
+   * - Register access
+     - Registers (interface)
+     - ``reg_id_config``, ``reg_strobes``, ``reg_pslverr``,
+       ``reg_status_w1c``, ``mixed_all_sizes``, ``reg_stats_on_entry``
+     - ``ID`` and ``CONFIG`` values, byte strobes, zero reads of write-only
+       registers, ignored address bits 1:0, every ``pslverr`` case with no
+       effect on ``STATUS``, ``LEVEL`` or the statistics, write-one-to-clear,
+       and ``apb_pready`` high in every cycle outside reset.
+   * - Interrupt
+     - Registers (interface)
+     - ``reg_irq``, ``mixed_random`` with ``+poll=irq`` (long)
+     - ``irq`` follows each ``STATUS`` bit masked and enabled, clears with
+       the bit, and follows ``COMP_AVAILABLE``. It is low during reset in
+       every test.
+   * - Statistics
+     - Registers (interface)
+     - ``reg_stats``, ``reg_stats_on_entry``, ``uc1_throughput``
+     - Every counter against the testbench count, job counters already
+       counted while the completion waits in the FIFO, ``STAT_CLEAR``,
+       ``STAT_CYCLES`` against the elapsed cycles, and ``STAT_SISO_BUSY``
+       within the testbench bounds.
+   * - Reset
+     - Reset (interface)
+     - ``reset_mid_traffic``, ``reset_clears_state``, ``reset_first_cycle``,
+       ``reset_first_beat``, ``frame_reset_mid_packet``
+     - Ports quiet in reset, every register at its reset value, jobs in
+       flight lost, the tag reservation gone, an unfinished output packet
+       followed by a new ``sop``, and the rest of a cut packet dropped. An APB
+       access and an input beat are served in the first cycle after the
+       internal reset ends.
+   * - Invariants
+     - Numerics (microarchitecture)
+     - ``inv_own_input``, ``inv_one_iteration``, ``inv_llr_doubling``
+     - The half-0 extrinsic of a position does not change with its own
+       systematic LLR. Noiseless saturated blocks stop after one half by CRC
+       and after two by agreement. Doubled LLRs double every extrinsic.
+   * - Build parameters
+     - Build parameters (microarchitecture)
+     - ``reg_id_config`` and the list of ``dv/tb/tests_params.txt``
+     - ``CONFIG`` reports the build, and the common checks hold at (4, 16, 5)
+       and (8, 64, 8).
+
+Some behaviour has no top-level test that checks it:
+
+- Statistics counters are not run to their wrap at 2^32.
+- The same-cycle rules of "Where requests meet" in the interface
+  specification are forced in the registers unit testbench
+  (``dv/units/regs``), not at the top level. The top-level tests reach only
+  the CRC and agreement stop after one half and a beat with an abort in one
+  cycle.
+- The own-input invariant is checked at the top level in half 0 only, where
+  the a priori sum does not saturate.
+- The fixed-point loss against floating-point Max-Log-MAP is measured on the
+  model by ``make perf``, not on the RTL.
+- The full top-level list runs at the default build only. The other builds
+  run the subset of ``dv/tb/tests_params.txt`` and lint.
+
 Metric bounds in the model
 --------------------------
 
