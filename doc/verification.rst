@@ -306,7 +306,7 @@ CI and are marked (long).
      - Input stream (interface)
      - ``frame_before_desc``, ``input_full_rate``, ``uc1_throughput``
      - At most two beats are taken ahead of the descriptor. Loading and
-       dropping take one beat per cycle after the first beat is placed. A
+       dropping take one beat per cycle from the third beat of a packet on. A
        K=6144 packet loads while the previous job decodes, which the
        completion spacing requires.
    * - Output stream and back-pressure
