@@ -429,6 +429,8 @@ Some behaviour has no top-level test that checks it:
   (``dv/units/regs``), not at the top level. The top-level tests reach only
   the CRC and agreement stop after one half and a beat with an abort in one
   cycle.
+- An abort of a loading job in the cycle in which a ``sop`` beat cuts its
+  packet is not reached.
 - The own-input invariant is checked at the top level in half 0 only, where
   the a priori sum does not saturate.
 - The fixed-point loss against floating-point Max-Log-MAP is measured on the
