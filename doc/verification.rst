@@ -89,6 +89,9 @@ Registers
    * - ``reg_stats``
      - Every statistics counter against the testbench count, and
        ``STAT_CLEAR``
+   * - ``reg_stats_on_entry``
+     - Job counters count when a completion enters the FIFO, before it is
+       read, and ``apb_pready`` stays high outside reset
 
 Decoding
 ~~~~~~~~
@@ -108,7 +111,7 @@ Decoding
      - K=1024 and K=6144 around the waterfall with early stop on and off
    * - ``inv_own_input``
      - The half-0 extrinsic of a position does not depend on its own
-       systematic LLR, also with a saturated a priori sum
+       systematic LLR
    * - ``inv_one_iteration``
      - Noiseless blocks stop after one half by CRC and after two by agreement
    * - ``inv_llr_doubling``
@@ -136,6 +139,8 @@ Decoding
    * - ``pair_crc_polys``
      - Both CRC polynomials, jobs that end on an interleaved half, and data
        protected by the other polynomial
+   * - ``corner_most_negative``
+     - The code ``-2^(LW-1)`` in the systematic and parity planes
 
 Early stop
 ~~~~~~~~~~
@@ -155,6 +160,8 @@ Early stop
      - No CRC stop on data without a valid CRC
    * - ``stop_no_bubble``
      - The gap between jobs is at most the gap between halves plus 8 cycles
+   * - ``stop_same_half``
+     - CRC and agreement true after the same half report the CRC stop
 
 Mixed traffic and robustness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -174,6 +181,12 @@ Mixed traffic and robustness
      - Every iteration count from 1 to 8 at the limit and with early stop
    * - ``robust_backpressure``
      - Heavy input gaps and output backpressure
+   * - ``mixed_all_sizes``
+     - Every one of the 188 sizes with every P of the build
+   * - ``input_full_rate``
+     - One beat per cycle while a packet loads and while one is dropped
+   * - ``tag_duplicate``
+     - Two live jobs with one tag, packets and aborts act on the older
 
 Abort and reset
 ~~~~~~~~~~~~~~~
@@ -187,6 +200,8 @@ Abort and reset
      - Abort of a queued job
    * - ``abort_loading``
      - Abort while the packet loads, rest of the packet dropped
+   * - ``abort_loading_stream``
+     - Abort at seven points of a packet that streams without gaps
    * - ``abort_loaded``
      - Abort of a loaded job waiting to decode
    * - ``abort_decoding``
@@ -209,6 +224,12 @@ Abort and reset
      - Reset with jobs in flight, every register back to its reset value
    * - ``reset_first_cycle``
      - Access in the first cycle after reset, input waiting through reset
+   * - ``reset_clears_state``
+     - Reset with a full ring and half an output packet sent, every register
+       at its reset value, a reserved tag accepted again
+   * - ``reset_first_beat``
+     - A beat waiting through reset is taken in the first cycle after the
+       internal reset ends
 
 Input framing
 ~~~~~~~~~~~~~
@@ -228,6 +249,11 @@ Input framing
      - A ``sop`` beat inside a packet starts the next packet
    * - ``frame_unknown_tag``
      - Packet for no waiting job, ``UNKNOWN_PACKET``
+   * - ``frame_unknown_one_beat``
+     - A one-beat packet for no waiting job
+   * - ``frame_sop_ends_drop``
+     - A ``sop`` beat ends a drop after a stray packet, a missing
+       ``llr_tlast`` and a tag change
    * - ``frame_later_job``
      - Packet for a later job completes the earlier ones with INPUT_ERROR
    * - ``frame_before_desc``
