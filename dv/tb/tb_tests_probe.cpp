@@ -1,0 +1,284 @@
+#include <string>
+#include <vector>
+
+#include "tb_tests.h"
+
+namespace tb {
+namespace {
+
+int completions_waiting(Env& env) { return int((env.apb_read_expect(REG_LEVEL) >> 8) & 0x1F); }
+
+void wait_completions(Env& env, int count, const std::string& what) {
+  for (int i = 0; i < 2000; ++i) {
+    if (completions_waiting(env) >= count) return;
+    env.run(16);
+  }
+  throw TestFailure("time-out waiting for " + what);
+}
+
+int lane_steps(int k) { return k / htd_model::select_p(k, kNumSiso) / 2; }
+
+// Posts one ABORT write once the monitor has seen `lead` write-backs fewer than the half has, and
+// then `delay` cycles more. The last write-backs of a half come one per cycle, so the access phase
+// of the write lands at a fixed distance from the last write-back.
+struct TimedAbort {
+  JobPtr job;
+  int half = 0;
+  int lead = 0;
+  int delay = 0;
+  int tag = 0;
+  int countdown = -1;
+  bool posted = false;
+  bool done = false;
+  uint64_t cycle = 0;
+
+  void install(Env& env) {
+    env.set_hook([this, &env] {
+      if (posted) return;
+      if (countdown < 0) {
+        if (env.decoding_job() != job || env.decoding_half() != half ||
+            job->halves_done != half ||
+            env.decoding_half_writes() < lane_steps(job->desc.k) - lead) {
+          return;
+        }
+        countdown = delay;
+      }
+      if (countdown > 0) {
+        --countdown;
+        return;
+      }
+      posted = true;
+      env.apb_post(true, REG_ABORT, uint32_t(tag), 0xF, [this, &env](const Env::ApbResult& r) {
+        done = true;
+        cycle = r.cycle;
+        if (r.error) env.error("ABORT write returned pslverr");
+      });
+    });
+  }
+
+  // Cycles from the last write-back of the half to the access phase of the abort write
+  long offset() const {
+    if (job->halves.size() <= size_t(half) || !job->halves[half].complete) return -1000;
+    return long(cycle) - long(job->halves[half].last_write_cycle);
+  }
+};
+
+// K=40 at the limit of one iteration, so the decision follows the last write-back of half 1.
+JobPtr short_job(Env& env, int tag) {
+  Descriptor desc = make_desc(env, 40, tag);
+  desc.iter_m1 = 0;
+  JobPtr job = awgn_job(env, desc, 3.0);
+  job->abort_sent = true;
+  return job;
+}
+
+TimedAbort timed_abort(const JobPtr& job, int lead, int delay) {
+  TimedAbort abort;
+  abort.job = job;
+  abort.half = 2 * (job->desc.iter_m1 + 1) - 1;
+  abort.lead = lead;
+  abort.delay = delay;
+  abort.tag = job->desc.tag;
+  return abort;
+}
+
+bool abort_no_match(Env& env) {
+  return (env.apb_read_expect(REG_STATUS) & STATUS_ABORT_NO_MATCH) != 0;
+}
+
+}  // namespace
+
+// ABORT AT THE LAST-HALF DECISION
+
+// The access phase of the abort write sweeps from the cycle of the last write-back of the final
+// half to two cycles after the decision. The job's tag is its own, so the job either completes
+// ABORTED, or its decision wins and the abort, finding no other job, sets ABORT_NO_MATCH.
+HTD_TEST(probe_abort_at_decision, 200000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+  int aborted = 0;
+  int decided = 0;
+  std::vector<std::string> faults;
+  for (int delay = 0; delay < 4; ++delay) {
+    JobPtr job = short_job(env, 100 + delay);
+    TimedAbort abort = timed_abort(job, 3, delay);
+    abort.install(env);
+    const size_t packets = env.hard_packets().size();
+    env.submit(job);
+    env.run_until([&] { return abort.done; }, 20000, "the abort write");
+    env.set_hook(nullptr);
+    wait_completions(env, 1, "the completion of tag " + std::to_string(job->desc.tag));
+
+    const bool sent = env.hard_packets().size() > packets;
+    const bool no_match = abort_no_match(env);
+    job->expect_status = sent ? JOB_OK : JOB_ABORTED;
+    env.pop_completion();
+    env.apb_write_expect(REG_STATUS, STATUS_ABORT_NO_MATCH, false);
+    decided += int(sent);
+    aborted += int(!sent);
+    const std::string where = "tag " + std::to_string(job->desc.tag) + ", abort access " +
+                              std::to_string(abort.offset()) +
+                              " cycles after the last write-back: ";
+    env.note(where + (sent ? "decoded and sent" : "ABORTED") + ", ABORT_NO_MATCH " +
+             (no_match ? "set" : "clear"));
+    if (sent && !no_match) {
+      faults.push_back(where + "completion OK with its hard bits sent, ABORT_NO_MATCH clear");
+    }
+    if (!sent && no_match) faults.push_back(where + "completion ABORTED, ABORT_NO_MATCH set");
+  }
+  env.set_polling(true);
+  env.finish();
+  env.check(aborted > 0 && decided > 0, "the sweep did not cross the decision");
+  for (const auto& line : faults) env.error("abort neither acted nor reported, " + line);
+}
+
+// Two jobs share a tag. The abort meets the first at its decision, so when the decision wins the
+// abort acts on the second, and exactly one of the two completes ABORTED whatever the cycle.
+HTD_TEST(probe_abort_at_decision_same_tag, 200000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+  int first_aborted = 0;
+  int second_aborted = 0;
+  std::vector<std::string> faults;
+  for (int delay = 0; delay < 4; ++delay) {
+    const int tag = 120 + delay;
+    JobPtr first = short_job(env, tag);
+    JobPtr second = short_job(env, tag);
+    TimedAbort abort = timed_abort(first, 3, delay);
+    abort.install(env);
+    const size_t packets = env.hard_packets().size();
+    env.submit(first);
+    env.submit(second);
+    env.run_until([&] { return abort.done; }, 20000, "the abort write");
+    env.set_hook(nullptr);
+    wait_completions(env, 2, "the completions of tag " + std::to_string(tag));
+
+    // packets carry the same tag, so the second job's decode tells the two apart
+    const int sent = int(env.hard_packets().size() - packets);
+    const bool second_ok = second->decode_started && second->halves_done == second->model.halves;
+    const bool first_ok = sent - int(second_ok) == 1;
+    const bool no_match = abort_no_match(env);
+    first->expect_status = first_ok ? JOB_OK : JOB_ABORTED;
+    second->expect_status = second_ok ? JOB_OK : JOB_ABORTED;
+    env.pop_completion();
+    env.pop_completion();
+    env.apb_write_expect(REG_STATUS, STATUS_ABORT_NO_MATCH, false);
+    first_aborted += int(!first_ok);
+    second_aborted += int(!second_ok);
+    const std::string outcome = std::string("first ") + (first_ok ? "OK" : "ABORTED") +
+                                ", second " + (second_ok ? "OK" : "ABORTED") +
+                                ", ABORT_NO_MATCH " + (no_match ? "set" : "clear");
+    const std::string where = "tag " + std::to_string(tag) + ", abort access " +
+                              std::to_string(abort.offset()) +
+                              " cycles after the first job's last write-back: ";
+    env.note(where + outcome);
+    if (first_ok == second_ok || no_match) faults.push_back(where + outcome);
+  }
+  env.set_polling(true);
+  env.finish();
+  env.check(first_aborted > 0 && second_aborted > 0, "the sweep did not cross the decision");
+  for (const auto& line : faults) env.error("one abort, not exactly one job aborted, " + line);
+}
+
+// ABORT AT THE LAST WRITE-BACK OF A HALF
+
+// The abort becomes visible to the controller in the cycle of the last write-back of half 1,
+// which the flush one cycle later no longer stops, and one cycle later. Either way both halves
+// have written every position, and the ABORTED completion must count them.
+HTD_TEST(probe_abort_at_last_write, 200000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+  std::vector<std::string> faults;
+  for (int delay = 0; delay < 2; ++delay) {
+    JobPtr job = short_job(env, 140 + delay);
+    job->expect_status = JOB_ABORTED;
+    TimedAbort abort = timed_abort(job, 4, delay);
+    abort.install(env);
+    env.submit(job);
+    env.run_until([&] { return abort.done; }, 20000, "the abort write");
+    env.set_hook(nullptr);
+    wait_completions(env, 1, "the completion of tag " + std::to_string(job->desc.tag));
+    env.pop_completion();
+    const std::string where = "tag " + std::to_string(job->desc.tag) + ", abort access " +
+                              std::to_string(abort.offset()) +
+                              " cycles after the last write-back: ";
+    env.note(where + job->completion.str() + ", " + std::to_string(job->halves_done) +
+             " halves fully written");
+    if (job->completion.halves != job->halves_done) {
+      faults.push_back(where + "reports " + std::to_string(job->completion.halves) + " halves, " +
+                       std::to_string(job->halves_done) + " were fully written");
+    }
+  }
+  env.set_polling(true);
+  env.finish();
+  for (const auto& line : faults) env.error("aborted job miscounts its halves, " + line);
+}
+
+// ABORT AT AN INPUT ERROR
+
+// The packet of a later job fails the queued job before it with INPUT_ERROR, while an abort of
+// that queued job is written around the same cycle. The queued job then completes ABORTED, or it
+// completes INPUT_ERROR and the abort, finding no other job, sets ABORT_NO_MATCH.
+HTD_TEST(probe_abort_at_input_error, 200000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+  int aborted = 0;
+  int failed = 0;
+  std::vector<std::string> faults;
+  for (int lag = -3; lag <= 2; ++lag) {
+    const int tag = 170 + 2 * lag;
+    JobPtr skipped = short_job(env, tag);
+    JobPtr later = short_job(env, tag + 1);
+    later->abort_sent = false;
+    skipped->may_decode = false;
+    env.push(skipped);
+    env.push(later);
+    const uint32_t aborted_before = env.apb_read_expect(REG_STAT_JOBS_ABORTED);
+
+    // the abort is queued lag cycles after the later packet, or before it for a negative lag
+    bool done = false;
+    uint64_t abort_cycle = 0;
+    auto post_abort = [&] {
+      env.apb_post(true, REG_ABORT, uint32_t(tag), 0xF, [&](const Env::ApbResult& r) {
+        done = true;
+        abort_cycle = r.cycle;
+      });
+    };
+    if (lag < 0) post_abort();
+    env.run(lag < 0 ? -lag : 0);
+    env.send_packet(later);
+    env.run(lag > 0 ? lag : 0);
+    if (lag >= 0) post_abort();
+    env.run_until([&] { return done && later->packet_done; }, 20000, "the abort and the packet");
+    wait_completions(env, 2, "the completions of tags " + std::to_string(tag) + " and " +
+                                 std::to_string(tag + 1));
+
+    // the completion is not read yet, so the statistics tell its status
+    const bool was_aborted = env.apb_read_expect(REG_STAT_JOBS_ABORTED) != aborted_before;
+    const bool no_match = abort_no_match(env);
+    skipped->expect_status = was_aborted ? JOB_ABORTED : JOB_INPUT_ERROR;
+    env.pop_completion();
+    env.pop_completion();
+    env.apb_write_expect(REG_STATUS, STATUS_ABORT_NO_MATCH, false);
+    aborted += int(was_aborted);
+    failed += int(!was_aborted);
+    const std::string where = "tag " + std::to_string(tag) + ", abort queued " +
+                              std::to_string(lag) +
+                              " cycles after the later packet, written in cycle " +
+                              std::to_string(abort_cycle) + ": ";
+    const std::string outcome = std::string(was_aborted ? "ABORTED" : "INPUT_ERROR") +
+                                ", ABORT_NO_MATCH " + (no_match ? "set" : "clear");
+    env.note(where + outcome);
+    if (was_aborted == no_match) faults.push_back(where + outcome);
+  }
+  env.set_polling(true);
+  env.finish();
+  env.check(aborted > 0 && failed > 0, "the sweep did not cross the input error");
+  for (const auto& line : faults) env.error("abort neither acted nor reported, " + line);
+}
+
+}  // namespace tb
