@@ -20,6 +20,7 @@ module htd_ext_mem
     input  siso_out_t  siso_out,
     // verilator lint_on UNUSEDSIGNAL
     output logic       ext_ctrl_half_done,
+    output logic       ext_ctrl_last_write,
     output logic       ext_ctrl_agree,
 
     // BUFFER OWNERSHIP
@@ -246,6 +247,7 @@ module htd_ext_mem
   end
 
   assign ext_ctrl_half_done = half_done_q;
+  assign ext_ctrl_last_write = write_last;
   assign ext_ctrl_agree = agree_q;
 
 endmodule

@@ -39,6 +39,7 @@ module htd_iter_ctrl
     // verilator lint_on UNUSEDSIGNAL
     input logic crc_ctrl_ready,
     input logic ext_ctrl_half_done,
+    input logic ext_ctrl_last_write,
     input logic ext_ctrl_agree,
     input logic crc_ctrl_result_valid,
     input logic crc_ctrl_pass,
@@ -55,7 +56,6 @@ module htd_iter_ctrl
     output hd_buf_t                     ctrl_crc_final_buf,
     output logic                        ctrl_crc_final_second_pass
 );
-
 
   typedef enum logic {
     STATE_IDLE,
@@ -269,6 +269,12 @@ module htd_iter_ctrl
     end
   end
 
+  // A half whose last write-back lands in the abort cycle has completed, because
+  // the flush that follows stops only later writes.
+  logic half_written;
+
+  assign half_written = done_now || ext_ctrl_last_write;
+
   // STROBES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,7 +344,7 @@ module htd_iter_ctrl
         ctrl_ext_close_rec.last_interleaved <= half_interleaved;
         ctrl_ext_close_rec.aborted <= abort_fire;
         ctrl_ext_close_rec.stop <= abort_fire ? STOP_NONE : stop_reason;
-        ctrl_ext_close_rec.halves <= (decide_fire || ((state_q == STATE_HALF_RUN) && done_now))
+        ctrl_ext_close_rec.halves <= (decide_fire || ((state_q == STATE_HALF_RUN) && half_written))
                                      ? half_q + 1'b1 : half_q;
       end
       if (decide_fire) begin

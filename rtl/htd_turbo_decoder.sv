@@ -98,6 +98,7 @@ module htd_turbo_decoder
   logic siso_busy;
   ext_write_t perm_ext_wr;
   logic ext_ctrl_half_done;
+  logic ext_ctrl_last_write;
   logic ext_ctrl_agree;
   logic crc_ctrl_result_valid;
   logic crc_ctrl_pass;
@@ -240,6 +241,7 @@ module htd_turbo_decoder
       .agu_ctrl_ready            (agu_ctrl_ready),
       .crc_ctrl_ready            (crc_ctrl_ready),
       .ext_ctrl_half_done        (ext_ctrl_half_done),
+      .ext_ctrl_last_write       (ext_ctrl_last_write),
       .ext_ctrl_agree            (ext_ctrl_agree),
       .crc_ctrl_result_valid     (crc_ctrl_result_valid),
       .crc_ctrl_pass             (crc_ctrl_pass),
@@ -311,6 +313,7 @@ module htd_turbo_decoder
       .perm_ext_wr             (perm_ext_wr),
       .siso_out                (siso_out),
       .ext_ctrl_half_done      (ext_ctrl_half_done),
+      .ext_ctrl_last_write     (ext_ctrl_last_write),
       .ext_ctrl_agree          (ext_ctrl_agree),
       .ctrl_ext_alloc_valid    (ctrl_ext_alloc_valid),
       .ctrl_ext_alloc_buf      (ctrl_ext_alloc_buf),
