@@ -290,7 +290,7 @@ module htd_iter_ctrl
       ctrl_half_start <= half_start_fire;
       ctrl_dp_flush <= abort_fire;
       ctrl_regs_decide_valid <= decide_fire;
-      ctrl_regs_half_done <= result_ready && !job_aborted;
+      ctrl_regs_half_done <= (result_ready && !job_aborted) || (abort_fire && half_written);
     end
   end
 
