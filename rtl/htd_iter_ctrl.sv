@@ -282,20 +282,23 @@ module htd_iter_ctrl
       ctrl_next_setup <= 1'b0;
       ctrl_half_start <= 1'b0;
       ctrl_dp_flush <= 1'b0;
-      ctrl_regs_decide_valid <= 1'b0;
       ctrl_regs_half_done <= 1'b0;
     end else begin
       ctrl_job_start <= job_start_fire;
       ctrl_next_setup <= next_take;
       ctrl_half_start <= half_start_fire;
       ctrl_dp_flush <= abort_fire;
-      ctrl_regs_decide_valid <= decide_fire;
       ctrl_regs_half_done <= (result_ready && !job_aborted) || (abort_fire && half_written);
     end
   end
 
-  assign ctrl_job_cfg  = job_cfg_q;
+  assign ctrl_job_cfg = job_cfg_q;
   assign ctrl_next_cfg = next_cfg;
+
+  // The ring sees the decision in its own cycle, so an abort written in that
+  // cycle already skips the decided job.
+  assign ctrl_regs_decide_valid = decide_fire;
+  assign ctrl_regs_decide_slot = job_cfg_q.slot;
 
   // BUFFER RECORD
   always_comb begin
@@ -318,16 +321,12 @@ module htd_iter_ctrl
       ctrl_ext_close_buf <= 1'b0;
       ctrl_ext_close_rec <= '0;
       ctrl_crc_final_valid <= 1'b0;
-      ctrl_regs_decide_slot <= '0;
       ctrl_crc_final_buf <= 1'b0;
       ctrl_crc_final_second_pass <= 1'b0;
     end else begin
       ctrl_ext_alloc_valid <= job_start_fire;
       ctrl_ext_close_valid <= decide_fire || abort_fire;
       ctrl_crc_final_valid <= decide_fire;
-      if (decide_fire) begin
-        ctrl_regs_decide_slot <= job_cfg_q.slot;
-      end
       if (job_start_fire) begin
         ctrl_ext_alloc_buf <= alloc_buf_q;
         ctrl_ext_alloc_rec <= '0;
