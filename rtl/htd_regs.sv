@@ -325,14 +325,21 @@ module htd_regs
   logic [QUEUE_DEPTH-1:0] abort_onehot;
   logic abort_match;
   logic [QUEUE_DEPTH-1:0] decide_onehot;
+  logic [QUEUE_DEPTH-1:0] slot_finishing;
 
   assign abort_tag = apb_pwdata[TAG_WIDTH-1:0];
 
+  // A decision or a finish in the abort cycle fixes the job's status first, so
+  // the abort passes over that job and looks for another.
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
       decide_onehot[i] = ctrl_regs_decide_valid && (ctrl_regs_decide_slot == slot_t'(i));
+      slot_finishing[i] = (loader_regs_finish_valid && (loader_regs_finish.slot == slot_t'(i)))
+          || (ctrl_regs_finish_valid && (ctrl_regs_finish.slot == slot_t'(i)))
+          || (output_regs_finish_valid && (output_regs_finish.slot == slot_t'(i)));
       abort_candidate[i] = slot_live[i]
           && !slot_done_q[i]
+          && !slot_finishing[i]
           && !slot_abort_q[i]
           && !slot_decided_q[i]
           && !decide_onehot[i]

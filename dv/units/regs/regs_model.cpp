@@ -217,14 +217,19 @@ void RegsModel::step(const CycleIn &in) {
     }
   }
 
-  // Abort before the decision flags of this cycle land, excluding the slot decided now
+  // Abort before the decision and finish flags of this cycle land, excluding the jobs decided or
+  // finished now
   if (write && offset == OFF_ABORT && full_strobes) {
     unsigned tag = apb.pwdata & 0xFF;
     bool matched = false;
     for (size_t j = 0; j < ring_.size() && !matched; ++j) {
       Job &job = ring_[j];
       bool decided_now = in.decide_valid && in.decide_slot == slot_of(j);
-      if (job.desc.tag == tag && !job.done && !job.decided && !job.abort && !decided_now) {
+      bool finished_now = false;
+      for (const FinishIn &f : in.finish)
+        finished_now = finished_now || (f.valid && f.slot == slot_of(j));
+      if (job.desc.tag == tag && !job.done && !job.decided && !job.abort && !decided_now &&
+          !finished_now) {
         job.abort = true;
         matched = true;
       }

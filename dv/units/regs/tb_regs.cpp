@@ -327,9 +327,11 @@ class Bench {
     }
   }
 
-  // Random finish, decision and loader events, only at legal targets.
+  // Random finish, decision and loader events, only at legal targets. As in the engine, a job
+  // marked aborted is never decided and finishes ABORTED.
   void random_environment(CycleIn &in) {
     const auto &ring = model_.ring();
+    const uint16_t aborted = model_.abort_mask();
     std::vector<unsigned> open_slots;
     std::vector<unsigned> undecided;
     for (size_t j = 0; j < ring.size(); ++j) {
@@ -338,14 +340,14 @@ class Bench {
       bool taken = false;
       for (const FinishIn &f : in.finish) taken = taken || (f.valid && f.slot == slot);
       if (!taken) open_slots.push_back(slot);
-      if (!ring[j].decided) undecided.push_back(slot);
+      if (!ring[j].decided && !ring[j].abort) undecided.push_back(slot);
     }
     for (FinishIn &f : in.finish) {
       if (f.valid || open_slots.empty() || !chance(env_.finish)) continue;
       unsigned pick = random(unsigned(open_slots.size()));
       f.valid = true;
       f.slot = open_slots[pick];
-      f.status = random(4);
+      f.status = ((aborted >> f.slot) & 1) ? unsigned(ST_ABORTED) : random(4);
       f.halves = random(17);
       f.crc_pass = chance(0.5);
       f.stop = random(4);
@@ -811,14 +813,31 @@ void test_abort(Bench &b) {
   b.expect_eq(b.read(OFF_STATUS) & 0x8, 0x8, "rejected job does not match");
   b.write(OFF_STATUS, 0x8);
 
-  // Abort in the cycle the job finishes still marks it (it was not done yet)
+  // A finish in the abort cycle wins, and the abort takes the next job with the tag
   apb.penable = false;
   apb.pwdata = 0x20;
   b.cycle(apb);
   apb.penable = true;
-  b.finish_next(SRC_CTRL, b.slot_at(1), ST_OK, 3, true, 2);
+  b.finish_next(SRC_LOADER, b.slot_at(1), ST_INPUT_ERROR);
   b.cycle(apb);
-  b.expect(b.model().ring()[1].abort, "abort in the finish cycle marks the job");
+  b.expect(!b.model().ring()[1].abort && b.model().ring()[5].abort,
+           "finish in the abort cycle wins");
+  b.idle(1);
+  b.expect_eq(b.read(OFF_STATUS) & 0x8, 0, "abort matched the later job");
+
+  // The only candidate finished in the abort cycle gives no match
+  b.write(OFF_DESC_K, 256);
+  b.push_tag(0x66);
+  b.cycle(ApbIn());
+  apb.penable = false;
+  apb.pwdata = 0x66;
+  b.cycle(apb);
+  apb.penable = true;
+  b.finish_next(SRC_OUTPUT, b.slot_at(11), ST_OK, 3, true, 2);
+  b.cycle(apb);
+  b.expect(!b.model().ring()[11].abort, "finished job not marked");
+  b.expect_eq(b.read(OFF_STATUS) & 0x8, 0x8, "finished-only candidate gives no match");
+  b.write(OFF_STATUS, 0x8);
 
   // Finish everything, abort flags leave with the jobs
   finish_all(b, SRC_CTRL, ST_ABORTED, 5);
