@@ -13,10 +13,13 @@ bind htd_iter_ctrl htd_iter_ctrl_checker u_iter_ctrl_checker (
     .agu_ctrl_ready        (agu_ctrl_ready),
     .ext_ctrl_half_done    (ext_ctrl_half_done),
     .ctrl_regs_decide_valid(ctrl_regs_decide_valid),
+    .ctrl_regs_decide_slot (ctrl_regs_decide_slot),
+    .regs_slot_abort       (regs_slot_abort),
     .ext_buf_state         (ext_buf_state),
     .ctrl_ext_alloc_valid  (ctrl_ext_alloc_valid),
     .ctrl_ext_alloc_buf    (ctrl_ext_alloc_buf),
     .ctrl_ext_close_valid  (ctrl_ext_close_valid),
     .ctrl_ext_close_buf    (ctrl_ext_close_buf),
+    .ctrl_ext_close_rec    (ctrl_ext_close_rec),
     .ctrl_crc_final_valid  (ctrl_crc_final_valid)
 );

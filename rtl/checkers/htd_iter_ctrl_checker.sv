@@ -17,11 +17,17 @@ module htd_iter_ctrl_checker
     input logic                        agu_ctrl_ready,
     input logic                        ext_ctrl_half_done,
     input logic                        ctrl_regs_decide_valid,
+    input slot_t                       ctrl_regs_decide_slot,
+    input logic      [QUEUE_DEPTH-1:0] regs_slot_abort,
     input hd_state_e [NUM_HD_BUFS-1:0] ext_buf_state,
     input logic                        ctrl_ext_alloc_valid,
     input hd_buf_t                     ctrl_ext_alloc_buf,
     input logic                        ctrl_ext_close_valid,
     input hd_buf_t                     ctrl_ext_close_buf,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the slot and the abort flag of the record are checked.
+    input job_rec_t                    ctrl_ext_close_rec,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                        ctrl_crc_final_valid
 );
 
@@ -67,6 +73,17 @@ module htd_iter_ctrl_checker
 
   no_half_after_decision_a :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_half_start && !ctrl_job_start |-> !decided_q);
+
+  // ABORT
+  // A job is either decided or aborted, and its buffer record says which, so the
+  // output unit finishes an abort-marked job ABORTED.
+  decide_not_aborted_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_regs_decide_valid |-> !regs_slot_abort[ctrl_regs_decide_slot]);
+
+  close_abort_flag_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_ext_close_valid |-> (ctrl_ext_close_rec.aborted == regs_slot_abort[ctrl_ext_close_rec.slot]));
 
   // CONFIGURATION STABILITY
   job_cfg_stable_a :

@@ -188,6 +188,33 @@ module htd_regs_checker
     ctrl_regs_decide_valid |->
       slot_live[ctrl_regs_decide_slot] && !regs_slot_done[ctrl_regs_decide_slot]);
 
+  // ABORT AND DECISION
+  a_abort_not_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) (regs_slot_abort & slot_decided_q) == '0);
+
+  a_decide_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_regs_decide_valid |-> !regs_slot_abort[ctrl_regs_decide_slot]);
+
+  a_loader_finish_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_regs_finish_valid && regs_slot_abort[loader_regs_finish.slot] |->
+      (loader_regs_finish.status == STATUS_ABORTED));
+
+  a_ctrl_finish_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_regs_finish_valid && regs_slot_abort[ctrl_regs_finish.slot] |->
+      (ctrl_regs_finish.status == STATUS_ABORTED));
+
+  a_output_finish_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    output_regs_finish_valid && regs_slot_abort[output_regs_finish.slot] |->
+      (output_regs_finish.status == STATUS_ABORTED));
+
+  a_retire_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_fire && regs_slot_abort[head_slot] |-> (comp_push_data.status == STATUS_ABORTED));
+
   // COMPLETION FIFO
   a_fifo_level :
   assert property (@(posedge clk) disable iff (!rst_n) comp_count <= COUNT_WIDTH'(QUEUE_DEPTH));
