@@ -228,8 +228,10 @@ report CRC fail and stop reason 0.
 Abort
 -----
 
-A write to ``ABORT`` with a tag acts on the oldest job with that tag that has
-not completed and whose last-half decision has not been made:
+A write to ``ABORT`` with a tag acts on the oldest job with that tag whose
+status is still open, so a job that was rejected, finished with INPUT_ERROR,
+aborted or decided is not matched, even while its completion waits behind
+older jobs. What the abort does depends on the state of that job:
 
 - queued: it completes ABORTED in order, and its tag is reserved (see Where
   requests meet)
@@ -239,9 +241,12 @@ not completed and whose last-half decision has not been made:
   completes ABORTED with the halves completed so far, and the next job starts
   only when its pipeline is empty
 
-A last-half decision made in the same cycle as the abort write wins, and the
-abort then looks for another job. An abort that matches no job does nothing
-else and sets ``STATUS.ABORT_NO_MATCH``.
+A half counts as completed once all of its extrinsic write-backs have been
+performed, which includes a half whose last write-back is performed while the
+abort takes effect. A last-half decision or an input error of a job in the
+same cycle as the abort write wins, and the abort then looks for another job.
+An abort that matches no job does nothing else and sets
+``STATUS.ABORT_NO_MATCH``.
 
 Reset
 -----

@@ -404,10 +404,15 @@ Job ring (``htd_regs``)
    ``regs_q_head`` and ``regs_q_tail`` (5-bit pointers with wrap bit). Units
    finish a slot with ``*_regs_finish_valid`` and ``*_regs_finish``
    (``finish_t``), and several units may finish different slots in one cycle.
-   A rejected descriptor is finished at push. An abort marks the oldest live
-   slot with the tag that is neither done nor decided. ``htd_iter_ctrl`` marks
-   a slot decided with ``ctrl_regs_decide_valid`` and ``ctrl_regs_decide_slot``;
-   a decision in the same cycle as an abort wins.
+   A rejected descriptor is finished at push. ``htd_iter_ctrl`` marks a slot
+   decided with ``ctrl_regs_decide_valid`` and ``ctrl_regs_decide_slot``, which
+   are driven in the cycle of the decision from the controller's flops and the
+   slot's abort flag. An abort marks the oldest live slot with the tag that is
+   not done, decided or already abort-marked. A decision or a finish in the
+   cycle of the abort write excludes its slot as well, so the abort then looks
+   for another job. A slot is therefore never both abort-marked and decided,
+   and an abort-marked slot is always finished ABORTED. The checkers assert
+   both.
 
 Loader to controller
    ``loader_ctrl_job_valid``, ``loader_ctrl_job_slot``, ``loader_ctrl_job_side``
@@ -445,20 +450,24 @@ Write path
    ``last`` on the half's final output. ``htd_perm_net`` looks up the step's
    routing and drives ``perm_ext_wr`` (``ext_write_t``) at most three cycles
    later. ``htd_ext_mem`` writes the extrinsic RAMs and the hard bits of the
-   job's buffer, and pulses ``ext_ctrl_half_done`` with ``ext_ctrl_agree`` when
-   it performs the write marked ``last``.
+   job's buffer. ``ext_ctrl_last_write`` is high in the cycle in which it
+   performs the write marked ``last``, and ``ext_ctrl_half_done`` pulses with
+   ``ext_ctrl_agree`` one cycle later. The controller uses
+   ``ext_ctrl_last_write`` only to count a half that completes in the cycle of
+   an abort.
 
 Hard-decision buffers
    Two buffers, each with a job record (``job_rec_t``) and a state
    (``hd_state_e``: free, decode, output). The controller allocates the next
    buffer with ``ctrl_ext_alloc_*`` at job start and closes it with
    ``ctrl_ext_close_*`` after the last half's writes or after an abort. The
-   output unit takes buffers in order, and releases each with
-   ``output_ext_release_*``. Even word ``a`` of a buffer holds, at bit
-   ``lane*32 + i``, the hard bit of even row ``32*a + i`` of that lane's bank;
-   odd words likewise. One read port serves the CRC second pass, which has
-   priority, and the output unit, which gets ``ext_output_hd_gnt``. Read data
-   follow the accepted request by one cycle.
+   record of an aborted job counts every half whose last write was performed,
+   including one performed in the abort cycle. The output unit takes buffers in
+   order, and releases each with ``output_ext_release_*``. Even word ``a`` of a
+   buffer holds, at bit ``lane*32 + i``, the hard bit of even row ``32*a + i``
+   of that lane's bank; odd words likewise. One read port serves the CRC
+   second pass, which has priority, and the output unit, which gets
+   ``ext_output_hd_gnt``. Read data follow the accepted request by one cycle.
 
 CRC
    ``crc_ctrl_result_valid`` and ``crc_ctrl_pass`` report every natural half.
