@@ -83,7 +83,8 @@ module htd_iter_ctrl_checker
 
   close_abort_flag_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_ext_close_valid |-> (ctrl_ext_close_rec.aborted == regs_slot_abort[ctrl_ext_close_rec.slot]));
+    ctrl_ext_close_valid |->
+      (ctrl_ext_close_rec.aborted == regs_slot_abort[ctrl_ext_close_rec.slot]));
 
   // CONFIGURATION STABILITY
   job_cfg_stable_a :
