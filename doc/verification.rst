@@ -212,6 +212,18 @@ Abort and reset
      - Abort after the last-half decision sets ``ABORT_NO_MATCH``
    * - ``abort_no_match``
      - Abort of an unknown tag sets ``ABORT_NO_MATCH``
+   * - ``abort_at_decision``
+     - Abort written from one cycle before to two cycles after the last-half
+       decision, ABORTED or the decision wins with ``ABORT_NO_MATCH``
+   * - ``abort_at_decision_same_tag``
+     - The same with a second job of the tag, which completes ABORTED when the
+       decision wins
+   * - ``abort_at_last_write``
+     - Abort reaching the controller in the cycle of a half's last
+       write-back, reported with that half completed
+   * - ``abort_at_input_error``
+     - Abort around the cycle in which the loader fails its job, ABORTED or
+       INPUT_ERROR with ``ABORT_NO_MATCH``
    * - ``tag_reuse_after_abort``
      - Tag reservation after a queued abort, cleared both ways
    * - ``tag_reuse_two_aborts``

@@ -39,6 +39,7 @@ module htd_iter_ctrl
     // verilator lint_on UNUSEDSIGNAL
     input logic crc_ctrl_ready,
     input logic ext_ctrl_half_done,
+    input logic ext_ctrl_last_write,
     input logic ext_ctrl_agree,
     input logic crc_ctrl_result_valid,
     input logic crc_ctrl_pass,
@@ -55,7 +56,6 @@ module htd_iter_ctrl
     output hd_buf_t                     ctrl_crc_final_buf,
     output logic                        ctrl_crc_final_second_pass
 );
-
 
   typedef enum logic {
     STATE_IDLE,
@@ -269,6 +269,12 @@ module htd_iter_ctrl
     end
   end
 
+  // A half whose last write-back lands in the abort cycle has completed, because
+  // the flush that follows stops only later writes.
+  logic half_written;
+
+  assign half_written = done_now || ext_ctrl_last_write;
+
   // STROBES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,20 +282,23 @@ module htd_iter_ctrl
       ctrl_next_setup <= 1'b0;
       ctrl_half_start <= 1'b0;
       ctrl_dp_flush <= 1'b0;
-      ctrl_regs_decide_valid <= 1'b0;
       ctrl_regs_half_done <= 1'b0;
     end else begin
       ctrl_job_start <= job_start_fire;
       ctrl_next_setup <= next_take;
       ctrl_half_start <= half_start_fire;
       ctrl_dp_flush <= abort_fire;
-      ctrl_regs_decide_valid <= decide_fire;
-      ctrl_regs_half_done <= result_ready && !job_aborted;
+      ctrl_regs_half_done <= (result_ready && !job_aborted) || (abort_fire && half_written);
     end
   end
 
-  assign ctrl_job_cfg  = job_cfg_q;
+  assign ctrl_job_cfg = job_cfg_q;
   assign ctrl_next_cfg = next_cfg;
+
+  // The ring sees the decision in its own cycle, so an abort written in that
+  // cycle already skips the decided job.
+  assign ctrl_regs_decide_valid = decide_fire;
+  assign ctrl_regs_decide_slot = job_cfg_q.slot;
 
   // BUFFER RECORD
   always_comb begin
@@ -312,16 +321,12 @@ module htd_iter_ctrl
       ctrl_ext_close_buf <= 1'b0;
       ctrl_ext_close_rec <= '0;
       ctrl_crc_final_valid <= 1'b0;
-      ctrl_regs_decide_slot <= '0;
       ctrl_crc_final_buf <= 1'b0;
       ctrl_crc_final_second_pass <= 1'b0;
     end else begin
       ctrl_ext_alloc_valid <= job_start_fire;
       ctrl_ext_close_valid <= decide_fire || abort_fire;
       ctrl_crc_final_valid <= decide_fire;
-      if (decide_fire) begin
-        ctrl_regs_decide_slot <= job_cfg_q.slot;
-      end
       if (job_start_fire) begin
         ctrl_ext_alloc_buf <= alloc_buf_q;
         ctrl_ext_alloc_rec <= '0;
@@ -338,7 +343,7 @@ module htd_iter_ctrl
         ctrl_ext_close_rec.last_interleaved <= half_interleaved;
         ctrl_ext_close_rec.aborted <= abort_fire;
         ctrl_ext_close_rec.stop <= abort_fire ? STOP_NONE : stop_reason;
-        ctrl_ext_close_rec.halves <= (decide_fire || ((state_q == STATE_HALF_RUN) && done_now))
+        ctrl_ext_close_rec.halves <= (decide_fire || ((state_q == STATE_HALF_RUN) && half_written))
                                      ? half_q + 1'b1 : half_q;
       end
       if (decide_fire) begin
