@@ -374,6 +374,8 @@ Where requests meet
 
 - An abort write and the last-half decision of the same job in one cycle: the
   decision wins.
+- An abort write and the input error of the same job in one cycle: the input
+  error wins.
 - A completion pop and a new completion in one cycle: both take effect.
 - A push in the cycle in which a slot is freed: the push sees the slots as
   they were at the start of the cycle.
