@@ -580,7 +580,8 @@ bool Soak::abort_triggered(const SoakJob& s, uint64_t now) const {
     case PHASE_DECODING:
       if (!job.decode_started) return false;
       if (s.half_end) {
-        return env_.decoding_job() == s.job && env_.decoding_half() == s.plan_half &&
+        return s.plan_half < job.model.halves - 1 && env_.decoding_job() == s.job &&
+               env_.decoding_half() == s.plan_half &&
                env_.decoding_half_writes() == segment_steps(job.desc.k) - kEdgeWrites &&
                apb_gaps_ == 0 && now >= gaps_zero_since_ + 8;
       }
@@ -616,8 +617,9 @@ void Soak::post_aborts(uint64_t now) {
                         (env_.decoding_job() == s->job && env_.decoding_half() == s->plan_half &&
                          env_.decoding_half_writes() > segment_steps(job.desc.k) - kEdgeWrites);
     if (!missed) continue;
-    if (job.halves_done + 1 < job.model.halves) {
-      s->plan_half = std::max(s->plan_half + 1, job.halves_done);
+    const int next = std::max(s->plan_half + 1, job.halves_done);
+    if (next <= job.model.halves - 2) {
+      s->plan_half = next;
     } else {
       s->half_end = false;
     }
