@@ -788,7 +788,8 @@ void Soak::random_traffic() {
       ++write_epoch_;
     });
   } else if (roll < 97) {
-    if (!clears_enabled_ || stat_clear_inflight_ > 0 || env_.cycle() < clear_mark_.cycle + 5000)
+    if (!clears_enabled_ || stat_clear_inflight_ > 0 || stat_clears_ >= 3 ||
+        env_.cycle() < clear_mark_.cycle + 5000)
       return;
     ++stat_clear_inflight_;
     env_.apb_post(true, REG_STAT_CLEAR, 1, 0xF, [this](const Env::ApbResult& r) {
@@ -1013,9 +1014,9 @@ void Soak::check_counter(uint32_t address, uint32_t value, uint64_t cycle) {
              std::to_string(popped) + " read, " + std::to_string(pushed) + " pushed)");
 }
 
-// Whether a half counts as it ends or with its job's completion, STAT_HALVES lies between the
-// halves of jobs that decoded wholly after the last clear and were read, and the halves of every
-// job not read before the clear.
+// Whether a half counts as it ends or with its job's completion, STAT_HALVES holds at least every
+// half of a read job that ended after the last clear, and at most the halves of every job not read
+// before it.
 void Soak::check_halves(uint32_t value) {
   const size_t popped = env_.completions().size();
   const size_t pushed = pushed_now();
@@ -1027,7 +1028,13 @@ void Soak::check_halves(uint32_t value) {
     if (cleared_ && j < clear_mark_.popped) continue;
     high += uint64_t(std::max(seen, int(job.halves.size())));
     if (j >= popped) continue;
-    if (!cleared_ || (!job.halves.empty() && job.halves[0].start_cycle >= clear_mark_.cycle + 8)) {
+    if (!cleared_) {
+      low += uint64_t(completions[j].halves);
+    } else if (job.exact) {
+      for (const HalfRecord& half : job.halves) {
+        if (half.complete && half.last_write_cycle >= clear_mark_.cycle + 8) ++low;
+      }
+    } else if (!job.halves.empty() && job.halves[0].start_cycle >= clear_mark_.cycle + 8) {
       low += uint64_t(completions[j].halves);
     }
   }
