@@ -187,6 +187,12 @@ Mixed traffic and robustness
      - One beat per cycle while a packet loads and while one is dropped
    * - ``tag_duplicate``
      - Two live jobs with one tag, packets and aborts act on the older
+   * - ``soak_random``
+     - A hundred random jobs from one seed with random descriptors, stream
+       gaps and back-pressure, register reads and clears, interrupts and
+       aborts at every stage of a job, with the sticky bits, ``LEVEL``, the
+       job counters and ``STAT_HALVES`` checked on every read and a stall
+       watchdog
 
 Abort and reset
 ~~~~~~~~~~~~~~~
