@@ -69,6 +69,19 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# The controller and the shared part of the extrinsic memory have few cells and many pins, and
+# the extrinsic RAM has six macros in little logic, so their die is sized for the pins or the
+# macros (1,677 and 2,365 pins need a perimeter of 161 um and 227 um).
+ifeq ($(BLOCK),htd_iter_ctrl)
+export CORE_UTILIZATION = 20
+endif
+ifeq ($(BLOCK),htd_ext_mem)
+export CORE_UTILIZATION = 8
+endif
+ifeq ($(BLOCK)$(word 2,$(BLOCK_PARAMS)),htd_ram_1r1w768)
+export CORE_UTILIZATION = 20
+endif
+
 # TIMING REPAIR
 export PRE_CTS_TCL = $(HTD_ROOT)/syn/repair_timing.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HTD_ROOT)/syn/repair_timing.tcl
