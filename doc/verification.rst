@@ -470,17 +470,20 @@ Some behaviour has no top-level test that checks it:
 - Statistics counters are not run to their wrap at 2^32.
 - The same-cycle rules of "Where requests meet" in the interface
   specification are forced in the registers unit testbench
-  (``dv/units/regs``), not at the top level. The top-level tests reach only
-  the CRC and agreement stop after one half and a beat with an abort in one
-  cycle.
+  (``dv/units/regs``). At the top level the tests reach the CRC and agreement
+  stop after one half, a beat with an abort in one cycle, and an abort in the
+  cycle of a last-half decision or of an input error
+  (``abort_at_decision``, ``abort_at_input_error``).
 - An abort of a loading job in the cycle in which a ``sop`` beat cuts its
   packet is not reached.
 - The own-input invariant is checked at the top level in half 0 only, where
   the a priori sum does not saturate.
 - The fixed-point loss against floating-point Max-Log-MAP is measured on the
   model by ``make perf``, not on the RTL.
-- The full top-level list runs at the default build only. The other builds
-  run the subset of ``dv/tb/tests_params.txt`` and lint.
+- CI runs the full top-level list at the default build only, and the subset
+  of ``dv/tb/tests_params.txt`` at (4, 16, 5) and (8, 64, 8). The full list
+  was run outside CI at the eight further builds of the README with
+  ``make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..``.
 
 Metric bounds in the model
 --------------------------
