@@ -135,7 +135,7 @@ of every lane at W=32. ASAP7 has no enable flop, so each stored bit costs a flop
 a hold multiplexer and its share of a 32:1 read multiplexer. One 32x46
 register file is 6.08 um by 16.8 um (102 um^2), while the 1,280 flops of a
 window buffer alone take 373 um^2 before their multiplexers. With the change
-the S=16 build has 603,366 cells and 66,103 flops instead of 929,001 and
+the S=16 build had 603,366 cells and 66,103 flops instead of 929,001 and
 128,430, and 48 more macros, with positive setup slack at the slow corner.
 
 .. list-table::
