@@ -2,6 +2,7 @@
 #include <array>
 #include <cstdio>
 #include <deque>
+#include <map>
 #include <memory>
 #include <sstream>
 
@@ -11,11 +12,14 @@ namespace tb {
 namespace {
 
 constexpr uint64_t kNever = ~0ull;
-constexpr uint64_t kStickyLag = 8;    // cycles between a cause and its STATUS bit
-constexpr uint64_t kDecidedGap = 48;  // aborts land this far after the last write-back of a job
-constexpr int kHalfEndMargin = 12;    // write-backs left in a half when an abort may post
-constexpr uint64_t kHalfEndGap = 8;   // cycles after the last write-back of a half
-constexpr int kEdgeWrites = 3;        // write-backs left when a half-end abort posts
+constexpr uint64_t kStickyLag = 8;      // cycles between a cause and its STATUS bit
+constexpr uint64_t kAbortReach = 8;     // cycles an abort may take to stop the write-backs
+constexpr uint64_t kDecisionLag = 1;    // cycles from the last write-back of a job to its decision
+constexpr int kNearWrites = 12;         // write-backs before a half end that count as near it
+constexpr uint64_t kNearCycles = 8;     // cycles after a half end that count as near it
+constexpr uint64_t kDecisionSpan = 48;  // cycles after the last write-back still near the decision
+constexpr int kLeadMax = 14;            // write-backs left when a timed abort starts counting
+constexpr int kDelayMax = 10;           // cycles it counts before posting
 constexpr uint64_t kStallLimit = 60000;
 constexpr uint32_t kStickyBits = 0xF;
 
@@ -31,6 +35,23 @@ enum Phase {
 const char* const kPhaseNames[PHASE_COUNT] = {"none",   "queued",   "loading",
                                               "loaded", "decoding", "decided"};
 
+// where an abort lands, by the monitor
+enum Region {
+  REGION_QUEUED,
+  REGION_LOADING,
+  REGION_LOADED,
+  REGION_MID_HALF,
+  REGION_HALF_END,
+  REGION_DECISION,
+  REGION_DECIDED,
+  REGION_COUNT
+};
+const char* const kRegionNames[REGION_COUNT] = {"queued",   "loading",  "loaded", "mid-half",
+                                                "half end", "decision", "decided"};
+
+// when a decoding abort is posted
+enum Window { WINDOW_ANY, WINDOW_HALF_END, WINDOW_DECISION };
+
 const char* sticky_name(uint32_t bit) {
   switch (bit) {
     case STATUS_SLOT_FULL: return "SLOT_FULL";
@@ -42,22 +63,42 @@ const char* sticky_name(uint32_t bit) {
 
 // STICKY STATUS MODEL
 
+struct Observation {
+  uint64_t cycle = 0;
+  bool set = false;
+  uint64_t clears = 0;  // clears of the bit before the read
+};
+
 struct StickyEvent {
   uint32_t bit = 0;
   uint64_t first = kNever;  // earliest cycle the bit can be set
   uint64_t last = kNever;   // cycle by which it has been set
   bool certain = true;      // false: the specification allows the bit to stay clear
+  bool pending = false;     // the cause hangs on a race the testbench has not seen decided
+  uint64_t clears = 0;      // clears of the bit before the event was added
+  std::vector<Observation> seen;  // STATUS reads while pending
 };
 using EventPtr = std::shared_ptr<StickyEvent>;
 
+int bit_index(uint32_t bit) {
+  int index = 0;
+  while (bit > 1) {
+    bit >>= 1;
+    ++index;
+  }
+  return index;
+}
+
 class StickyModel {
  public:
-  EventPtr add(uint32_t bit, uint64_t first, uint64_t last, bool certain) {
+  EventPtr add(uint32_t bit, uint64_t first, uint64_t last, bool certain, bool pending = false) {
     auto event = std::make_shared<StickyEvent>();
     event->bit = bit;
     event->first = first;
     event->last = last;
     event->certain = certain;
+    event->pending = pending;
+    event->clears = clears_[size_t(bit_index(bit))];
     events_.push_back(event);
     return event;
   }
@@ -65,6 +106,9 @@ class StickyModel {
   // A write-one-to-clear at cycle w removes what was set before it and leaves an event that
   // straddles it undecided.
   void clear(uint32_t mask, uint64_t cycle) {
+    for (uint32_t bit = 1; bit <= 8; bit <<= 1) {
+      if (mask & bit) ++clears_[size_t(bit_index(bit))];
+    }
     std::vector<EventPtr> kept;
     for (const auto& event : events_) {
       if (!(event->bit & mask)) {
@@ -84,7 +128,7 @@ class StickyModel {
 
   bool must_be_set(uint32_t bit, uint64_t cycle) const {
     for (const auto& event : events_) {
-      if (event->bit == bit && event->certain && event->last != kNever &&
+      if (event->bit == bit && event->certain && !event->pending && event->last != kNever &&
           event->last + kStickyLag <= cycle) {
         return true;
       }
@@ -100,8 +144,53 @@ class StickyModel {
     return false;
   }
 
+  void observe(uint32_t status, uint64_t cycle) {
+    for (const auto& event : events_) {
+      if (!event->pending) continue;
+      event->seen.push_back(
+          {cycle, (status & event->bit) != 0, clears_[size_t(bit_index(event->bit))]});
+    }
+  }
+
+  // The race went the way that sets the bit. Reads taken while it was open, with no clear of the
+  // bit since the event, must show it once the lag has passed.
+  std::string confirm(const EventPtr& event) {
+    event->pending = false;
+    std::string fault;
+    for (const Observation& read : event->seen) {
+      if (read.set || !event->certain || read.clears != event->clears || event->last == kNever ||
+          read.cycle < event->last + kStickyLag)
+        continue;
+      fault = std::string("STATUS.") + sticky_name(event->bit) + " clear at cycle " +
+              std::to_string(read.cycle) + " after its cause at cycle " +
+              std::to_string(event->last);
+      break;
+    }
+    event->seen.clear();
+    return fault;
+  }
+
+  // The race went the other way. Reads that showed the bit while it was open need another cause,
+  // which the model can still tell as long as the bit was not cleared since.
+  std::string cancel(const EventPtr& event) {
+    event->pending = false;
+    event->first = kNever;
+    events_.erase(std::remove(events_.begin(), events_.end(), event), events_.end());
+    std::string fault;
+    const uint64_t clears = clears_[size_t(bit_index(event->bit))];
+    for (const Observation& read : event->seen) {
+      if (!read.set || read.clears != clears || may_be_set(event->bit, read.cycle)) continue;
+      fault = std::string("STATUS.") + sticky_name(event->bit) + " set at cycle " +
+              std::to_string(read.cycle) + " with no cause";
+      break;
+    }
+    event->seen.clear();
+    return fault;
+  }
+
  private:
   std::vector<EventPtr> events_;
+  std::array<uint64_t, 4> clears_{};
 };
 
 // JOB RECORD
@@ -123,14 +212,19 @@ struct SoakJob {
 
   // abort plan
   int plan = PHASE_NONE;
+  int window = WINDOW_ANY;
   int plan_half = 0;
-  int plan_writes = 0;
+  int plan_writes = 0;  // write-backs of the half seen before the countdown starts
   int plan_beats = 0;
-  bool half_end = false;  // lands on the last write-back of a half that is not the job's last
+  bool timed = false;   // counted from a half end, with the APB idle gaps off
+  int countdown = -1;
   uint64_t plan_delay = 0;
   bool send_stale = true;
   bool probe_planned = false;
   bool probe_done = false;
+  bool twin_planned = false;
+  int twin = -1;     // the next job with the same tag, pushed right after this one
+  int twin_of = -1;  // the job this one is the twin of
   bool abort_posted = false;
   bool abort_landed = false;
   bool plan_cancelled = false;
@@ -138,13 +232,21 @@ struct SoakJob {
   // abort outcome
   uint64_t abort_cycle = 0;
   int landed = PHASE_NONE;
+  int region = -1;
   int halves_at_abort = 0;
-  int half_at_abort = -1;
-  int writes_at_abort = 0;
-  int64_t edge_offset = 0;  // abort cycle less the last write-back of the half, half-end plans
+  int writes_at_abort = 0;  // of the half in progress
   bool landed_before_pop = false;
+  bool from_twin = false;  // reached by the abort of its twin after the twin's decision
   EventPtr stale_event;
   EventPtr drop_event;
+
+  // abort in the cycle of the decision
+  bool race_open = false;
+  int race_result = -1;  // 0 aborted, 1 decided
+  size_t packet_scan = 0;
+  int twin_phase = PHASE_NONE;  // of the twin at the abort, while the race is open
+  EventPtr race_event;
+  std::vector<EventPtr> pending_events;
 
   bool plan_pending() const { return plan != PHASE_NONE && !plan_cancelled && !abort_landed; }
 };
@@ -174,7 +276,7 @@ class Soak {
 
  private:
   // jobs
-  SoakJob& create_job(bool closing);
+  SoakJob& create_job(bool closing, int twin_tag = -1);
   void plan_abort(SoakJob& s);
   int allocate_tag();
   bool tag_free(int tag) const;
@@ -187,10 +289,25 @@ class Soak {
   void update_jobs(uint64_t now);
   void release_packets(uint64_t now);
   void send_stray();
+  void count_down();
   void post_aborts(uint64_t now);
   bool abort_triggered(const SoakJob& s, uint64_t now) const;
-  bool abort_safe(const SoakJob& s, uint64_t now) const;
+  bool timed_abort_near() const;
   void on_abort_landed(SoakJob& s, const Env::ApbResult& result);
+
+  // abort outcomes
+  int phase_at(const SoakJob& s) const;
+  int region_at(const SoakJob& s, int phase, uint64_t cycle) const;
+  void record_landing(SoakJob& s, uint64_t cycle);
+  void meet(SoakJob& s, uint64_t cycle);
+  void pass_on(SoakJob& s, uint64_t cycle, bool pending);
+  void apply_abort(SoakJob& s, int phase, uint64_t cycle, bool pending);
+  void expect_aborted(SoakJob& s, int phase);
+  void resolve_races();
+  int race_outcome(const SoakJob& s) const;
+  void settle_race(SoakJob& s, bool decided);
+  bool outcome_open(const SoakJob& s) const;
+  bool edge_offset(const SoakJob& s, int& half, int64_t& offset) const;
   void change_phase(uint64_t now);
   void random_traffic();
   void irq_handler(uint64_t now);
@@ -259,6 +376,7 @@ class Soak {
   };
   std::vector<IrqCheck> irq_checks_;
   int unknown_aborts_inflight_ = 0;
+  std::vector<SoakJob*> races_;
 
   // statistics
   struct Mark {
@@ -283,7 +401,9 @@ class Soak {
   int cancelled_ = 0, unknown_aborts_ = 0, strays_sent_ = 0, probes_ = 0, nonperm_ = 0,
       rejected_ = 0;
   int status_reads_ = 0, stat_reads_ = 0, level_reads_ = 0, irq_services_ = 0, stat_clears_ = 0;
-  int polling_pauses_ = 0, early_packets_ = 0, decided_before_pop_ = 0, half_end_landed_ = 0;
+  int polling_pauses_ = 0, early_packets_ = 0, decided_before_pop_ = 0;
+  int regions_[REGION_COUNT] = {};
+  int twins_ = 0, twin_landed_[PHASE_COUNT] = {}, races_aborted_ = 0, races_decided_ = 0;
 };
 
 // JOBS
@@ -309,18 +429,23 @@ bool Soak::tag_free(int tag) const {
   const SoakJob& s = *jobs_[user];
   if (!s.job->completed) return false;
   if (s.packet_wanted && s.tail_cycle == 0) return false;
-  if (s.plan_pending()) return false;
+  if (s.plan_pending() || s.race_open) return false;
   if (s.abort_landed && s.landed != PHASE_DECIDED && max_started_index_ <= s.index) return false;
+  if (s.twin_of >= 0) {
+    const SoakJob& first = *jobs_[size_t(s.twin_of)];
+    if (first.plan_pending() || first.race_open) return false;
+  }
   return true;
 }
 
-SoakJob& Soak::create_job(bool closing) {
+SoakJob& Soak::create_job(bool closing, int twin_tag) {
   auto record = std::make_unique<SoakJob>();
   SoakJob& s = *record;
   s.index = int(jobs_.size());
-  const int tag = allocate_tag();
+  const bool twin = twin_tag >= 0;
+  const int tag = twin ? twin_tag : allocate_tag();
 
-  if (!closing && env_.chance(0.05)) {
+  if (!closing && !twin && env_.chance(0.05)) {
     s.job = env_.make_rejected(illegal_descriptor(env_, legal_, tag));
     ++rejected_;
   } else {
@@ -339,7 +464,7 @@ SoakJob& Soak::create_job(bool closing) {
     }
 
     // a legal pair that is not a permutation, on a short block
-    if (!closing && desc.k <= 1024 && env_.chance(0.03)) {
+    if (!closing && !twin && desc.k <= 1024 && env_.chance(0.03)) {
       for (int attempt = 0; attempt < 4000 && !s.nonperm; ++attempt) {
         const int f1 = 2 * env_.random_int(0, (desc.k - 2) / 2) + 1;
         const int f2 = 2 * env_.random_int(0, (desc.k - 2) / 2);
@@ -372,13 +497,13 @@ SoakJob& Soak::create_job(bool closing) {
     }
     s.beats = 3 * ceil_div(desc.k, kLlrsPerBeat) + 1;
     s.packet_wanted = true;
-    if (!closing && !s.nonperm && env_.chance(0.3)) plan_abort(s);
-    if (s.half_end && apb_gaps_ != 0) {
+    if (!closing && !twin && !s.nonperm && env_.chance(0.3)) plan_abort(s);
+    if (s.timed && apb_gaps_ != 0) {
       env_.set_apb_idle_gaps(0);
       apb_gaps_ = 0;
       gaps_zero_since_ = env_.cycle();
     }
-    s.early_packet = s.plan != PHASE_QUEUED && env_.chance(0.1);
+    s.early_packet = !twin && s.plan != PHASE_QUEUED && env_.chance(0.1);
   }
 
   tag_user_[tag] = s.index;
@@ -387,39 +512,64 @@ SoakJob& Soak::create_job(bool closing) {
   return s;
 }
 
+// Decoding aborts land anywhere in a half, around the last write-back of a half that is not the
+// job's last, or around the decision. A timed abort starts counting when a few write-backs of its
+// half are left, so that it lands from a dozen cycles before that half's last write-back to a
+// dozen after it.
 void Soak::plan_abort(SoakJob& s) {
-  static const int weights[PHASE_COUNT] = {0, 2, 2, 2, 3, 2};
+  static const int weights[] = {2, 2, 2, 3, 2, 2, 1};
   const JobData& job = *s.job;
-  int roll = env_.random_int(0, 11);
-  if (roll == 11 && job.model.halves >= 2) {
-    s.plan = PHASE_DECODING;
-    s.half_end = true;
-    s.plan_half = env_.random_int(0, job.model.halves - 2);
-    return;
-  }
-  int phase = PHASE_QUEUED;
-  while (roll >= weights[phase] && phase + 1 < PHASE_COUNT) roll -= weights[phase++];
-  if (phase == PHASE_LOADING && s.beats < 10) phase = PHASE_LOADED;
-  s.plan = phase;
+  int choice = 0;
+  int roll = env_.random_int(0, 13);
+  while (roll >= weights[choice]) roll -= weights[choice++];
 
   const int steps = segment_steps(job.desc.k);
-  switch (phase) {
-    case PHASE_QUEUED:
+  const int last = job.model.halves - 1;
+  switch (choice) {
+    case 0:
+      s.plan = PHASE_QUEUED;
       s.plan_delay = uint64_t(env_.random_int(0, 300));
       s.send_stale = env_.chance(0.75);
       s.probe_planned = env_.chance(0.3);
       break;
-    case PHASE_LOADING: s.plan_beats = env_.random_int(2, s.beats - 3); break;
-    case PHASE_LOADED: s.plan_delay = uint64_t(env_.random_int(0, 40)); break;
-    case PHASE_DECODING: {
-      const int last = job.model.halves - 1;
-      s.plan_half = env_.random_int(0, last);
-      const int writes = std::max(0, steps - 2 * kHalfEndMargin);
-      s.plan_writes = env_.random_int(0, writes);
+    case 1:
+      if (s.beats >= 10) {
+        s.plan = PHASE_LOADING;
+        s.plan_beats = env_.random_int(2, s.beats - 3);
+        break;
+      }
+      [[fallthrough]];
+    case 2:
+      s.plan = PHASE_LOADED;
+      s.plan_delay = uint64_t(env_.random_int(0, 40));
       break;
-    }
-    default: s.plan_delay = uint64_t(env_.random_int(0, 600)); break;
+    case 3:
+      s.plan = PHASE_DECODING;
+      s.window = WINDOW_ANY;
+      s.plan_half = env_.random_int(0, last);
+      s.plan_writes = env_.random_int(0, steps - 1);
+      s.plan_delay = env_.chance(0.3) ? uint64_t(env_.random_int(1, 80)) : 0;
+      break;
+    case 4:
+    case 5:
+      s.plan = PHASE_DECODING;
+      s.timed = true;
+      if (choice == 4 && last >= 1) {
+        s.window = WINDOW_HALF_END;
+        s.plan_half = env_.random_int(0, last - 1);
+      } else {
+        s.window = WINDOW_DECISION;
+        s.plan_half = last;
+      }
+      s.plan_writes = steps - env_.random_int(1, std::min(kLeadMax, steps));
+      s.plan_delay = uint64_t(env_.random_int(0, kDelayMax));
+      break;
+    default:
+      s.plan = PHASE_DECIDED;
+      s.plan_delay = uint64_t(env_.chance(0.5) ? env_.random_int(0, 60) : env_.random_int(0, 600));
+      break;
   }
+  s.twin_planned = (s.window == WINDOW_DECISION || s.plan == PHASE_DECIDED) && env_.chance(0.4);
 }
 
 void Soak::push(SoakJob& s) {
@@ -460,9 +610,11 @@ void Soak::probe_reservation(SoakJob& aborted) {
 
 void Soak::on_cycle() {
   const uint64_t now = env_.cycle();
+  resolve_races();
   track_beats(now);
   update_jobs(now);
   release_packets(now);
+  count_down();
   post_aborts(now);
   if (!closing_) {
     change_phase(now);
@@ -541,6 +693,8 @@ void Soak::release_packets(uint64_t now) {
     } else if (!s.job->pushed && !(awaiting_push_ == &s && s.early_packet)) {
       return;
     }
+    // a twin met by an abort in the cycle of the decision waits to learn whether it was aborted
+    if (outcome_open(s)) return;
 
     if (!closing_ && env_.chance(0.03)) send_stray();
     if (!s.job->pushed) ++early_packets_;
@@ -549,7 +703,7 @@ void Soak::release_packets(uint64_t now) {
     env_.send_packet(s.job);
     s.packet_sent = true;
     packets_in_flight_.push_back(&s);
-    if (s.landed == PHASE_QUEUED) {
+    if (s.landed == PHASE_QUEUED && !s.stale_event) {
       s.stale_event = sticky_.add(STATUS_UNKNOWN_PACKET, kNever, kNever, true);
     }
     ++next_packet_;
@@ -569,6 +723,31 @@ void Soak::send_stray() {
   ++strays_sent_;
 }
 
+// A decoding plan counts down from the write-back that starts it. A half-end plan whose half ended
+// before that write-back was seen moves on to the next half, and from the last one to the decision.
+void Soak::count_down() {
+  for (SoakJob* s : active_) {
+    if (s->plan != PHASE_DECODING || s->abort_posted || !s->plan_pending()) continue;
+    if (s->countdown > 0) {
+      --s->countdown;
+      continue;
+    }
+    const JobData& job = *s->job;
+    if (s->countdown == 0 || !job.decode_started) continue;
+    const bool passed = job.halves_done > s->plan_half;
+    const bool reached = !passed && env_.decoding_job() == s->job &&
+                         env_.decoding_half() == s->plan_half &&
+                         env_.decoding_half_writes() >= s->plan_writes;
+    if (passed && s->window == WINDOW_HALF_END) {
+      const int last = job.model.halves - 1;
+      s->plan_half = std::min(job.halves_done, last);
+      if (s->plan_half == last) s->window = WINDOW_DECISION;
+      continue;
+    }
+    if (reached || passed) s->countdown = int(s->plan_delay);
+  }
+}
+
 bool Soak::abort_triggered(const SoakJob& s, uint64_t now) const {
   const JobData& job = *s.job;
   if (!job.pushed || s.push_cycle == 0) return false;
@@ -578,56 +757,30 @@ bool Soak::abort_triggered(const SoakJob& s, uint64_t now) const {
     case PHASE_LOADING: return s.packet_sent && accepted > s.first_beat + uint64_t(s.plan_beats);
     case PHASE_LOADED: return s.tail_cycle != 0 && now >= s.tail_cycle + s.plan_delay;
     case PHASE_DECODING:
-      if (!job.decode_started) return false;
-      if (s.half_end) {
-        return s.plan_half < job.model.halves - 1 && env_.decoding_job() == s.job &&
-               env_.decoding_half() == s.plan_half &&
-               env_.decoding_half_writes() == segment_steps(job.desc.k) - kEdgeWrites &&
-               apb_gaps_ == 0 && now >= gaps_zero_since_ + 8;
-      }
-      if (job.halves_done > s.plan_half) return true;
-      return env_.decoding_job() == s.job && env_.decoding_half() == s.plan_half &&
-             env_.decoding_half_writes() >= s.plan_writes;
-    default: return s.decided_cycle != 0 && now >= s.decided_cycle + kDecidedGap + s.plan_delay;
+      if (s.countdown != 0) return false;
+      return !s.timed || (apb_gaps_ == 0 && now >= gaps_zero_since_ + 8);
+    default: return s.decided_cycle != 0 && now >= s.decided_cycle + s.plan_delay;
   }
 }
 
-// An abort that lands within a cycle or two of the last write-back of a half races its decision.
-// The monitor counts the half once that write-back arrives, which can be after the abort write,
-// while the design counts it only if the decision came first, and the specification does not fix
-// the outcome at that distance. Aborts are therefore posted clear of every half end, and well
-// after the last one of a job.
-bool Soak::abort_safe(const SoakJob& s, uint64_t now) const {
-  if (s.decided_cycle != 0) return now >= s.decided_cycle + kDecidedGap;
-  if (s.half_end) return true;
-  const JobData& job = *s.job;
-  if (env_.decoding_job() != s.job) return true;
-  const int writes = env_.decoding_half_writes();
-  const int steps = segment_steps(job.desc.k);
-  if (writes < steps) return steps - writes >= kHalfEndMargin;
-  return job.halves.empty() || now >= job.halves.back().last_write_cycle + kHalfEndGap;
+// Other APB traffic would delay a timed abort, so the random traffic pauses while one is close.
+bool Soak::timed_abort_near() const {
+  for (const SoakJob* s : active_) {
+    if (!s->timed || s->abort_posted || !s->plan_pending()) continue;
+    if (s->countdown >= 0) return true;
+    if (env_.decoding_job() == s->job && env_.decoding_half() == s->plan_half &&
+        env_.decoding_half_writes() + 48 >= s->plan_writes) {
+      return true;
+    }
+  }
+  return false;
 }
 
 void Soak::post_aborts(uint64_t now) {
-  // a half-end plan that missed its half moves to the next one, or becomes a plain decoding abort
-  for (SoakJob* s : active_) {
-    if (!s->half_end || s->abort_posted || !s->plan_pending()) continue;
-    const JobData& job = *s->job;
-    const bool missed = job.halves_done > s->plan_half ||
-                        (env_.decoding_job() == s->job && env_.decoding_half() == s->plan_half &&
-                         env_.decoding_half_writes() > segment_steps(job.desc.k) - kEdgeWrites);
-    if (!missed) continue;
-    const int next = std::max(s->plan_half + 1, job.halves_done);
-    if (next <= job.model.halves - 2) {
-      s->plan_half = next;
-    } else {
-      s->half_end = false;
-    }
-  }
   if (!env_.apb_idle()) return;
   for (SoakJob* s : active_) {
     if (!s->plan_pending() || s->abort_posted) continue;
-    if (!abort_triggered(*s, now) || !abort_safe(*s, now)) continue;
+    if (!abort_triggered(*s, now)) continue;
     s->abort_posted = true;
     env_.apb_post(true, REG_ABORT, uint32_t(s->job->desc.tag), 0xF,
                   [this, s](const Env::ApbResult& result) { on_abort_landed(*s, result); });
@@ -636,80 +789,242 @@ void Soak::post_aborts(uint64_t now) {
 }
 
 void Soak::on_abort_landed(SoakJob& s, const Env::ApbResult& result) {
-  JobData& job = *s.job;
   s.abort_landed = true;
-  s.abort_cycle = result.cycle;
-  s.landed_before_pop = !job.completed;
+  s.landed_before_pop = !s.job->completed;
   if (result.error)
-    env_.error("ABORT write for tag " + std::to_string(job.desc.tag) + " returned pslverr");
+    env_.error("ABORT write for tag " + std::to_string(s.job->desc.tag) + " returned pslverr");
+  meet(s, result.cycle);
+  ++regions_[s.region];
+}
 
-  const uint64_t accepted = env_.beats_accepted();
-  const uint64_t end = s.first_beat + uint64_t(s.beats);
-  if (!s.packet_sent || accepted <= s.first_beat) {
-    s.landed = PHASE_QUEUED;
-  } else if (accepted < end) {
-    s.landed = PHASE_LOADING;
-  } else if (!job.decode_started && env_.decoding_job() != s.job) {
-    s.landed = PHASE_LOADED;
-  } else if (job.halves_done < job.model.halves) {
-    s.landed = PHASE_DECODING;
-  } else {
-    s.landed = PHASE_DECIDED;
+// ABORT OUTCOMES
+
+uint64_t last_write(const JobData& job, int half) {
+  for (const HalfRecord& record : job.halves) {
+    if (record.half == half && record.complete) return record.last_write_cycle;
   }
-  ++landed_[s.landed];
+  return kNever;
+}
 
-  const std::string who =
-      "job " + std::to_string(job.id) + " (tag " + std::to_string(job.desc.tag) + ")";
-  switch (s.landed) {
-    case PHASE_QUEUED:
-    case PHASE_LOADING:
+int Soak::phase_at(const SoakJob& s) const {
+  const JobData& job = *s.job;
+  const uint64_t accepted = env_.beats_accepted();
+  if (!s.packet_sent || accepted <= s.first_beat) return PHASE_QUEUED;
+  if (accepted < s.first_beat + uint64_t(s.beats)) return PHASE_LOADING;
+  if (!job.decode_started && env_.decoding_job() != s.job) return PHASE_LOADED;
+  if (job.halves_done < job.model.halves) return PHASE_DECODING;
+  return PHASE_DECIDED;
+}
+
+int Soak::region_at(const SoakJob& s, int phase, uint64_t cycle) const {
+  switch (phase) {
+    case PHASE_QUEUED: return REGION_QUEUED;
+    case PHASE_LOADING: return REGION_LOADING;
+    case PHASE_LOADED: return REGION_LOADED;
+    default: break;
+  }
+  const JobData& job = *s.job;
+  const int last = job.model.halves - 1;
+  if (job.halves_done > last) {
+    return cycle <= last_write(job, last) + kDecisionSpan ? REGION_DECISION : REGION_DECIDED;
+  }
+  const int writes = env_.decoding_job() == s.job && env_.decoding_half() == job.halves_done
+                         ? env_.decoding_half_writes()
+                         : 0;
+  if (segment_steps(job.desc.k) - writes <= kNearWrites) {
+    return job.halves_done == last ? REGION_DECISION : REGION_HALF_END;
+  }
+  if (job.halves_done > 0 && cycle <= last_write(job, job.halves_done - 1) + kNearCycles) {
+    return REGION_HALF_END;
+  }
+  return REGION_MID_HALF;
+}
+
+void Soak::record_landing(SoakJob& s, uint64_t cycle) {
+  const JobData& job = *s.job;
+  s.abort_cycle = cycle;
+  s.halves_at_abort = job.halves_done;
+  s.writes_at_abort = env_.decoding_job() == s.job && env_.decoding_half() == job.halves_done
+                          ? env_.decoding_half_writes()
+                          : 0;
+  s.region = region_at(s, phase_at(s), cycle);
+}
+
+// The abort acts on the oldest open job with its tag. A job whose last write-back was performed
+// before the abort cycle may have decided already, and the decision follows the last write-back by
+// kDecisionLag cycles. The testbench does not see the decision itself, so an abort in that cycle
+// may go either way, and the outcome is taken from the hard-decision packet or the completion.
+void Soak::meet(SoakJob& s, uint64_t cycle) {
+  JobData& job = *s.job;
+  record_landing(s, cycle);
+  int phase = phase_at(s);
+  int* tally = s.from_twin ? twin_landed_ : landed_;
+  if (phase == PHASE_DECIDED) {
+    const uint64_t last = last_write(job, job.model.halves - 1);
+    if (cycle <= last) {
+      phase = PHASE_DECODING;
+    } else if (cycle <= last + kDecisionLag) {
+      s.race_open = true;
+      s.packet_scan = env_.hard_packets().size();
       job.expect_status = JOB_ABORTED;
-      job.may_decode = false;
       job.abort_sent = true;
+      races_.push_back(&s);
+      pass_on(s, cycle, true);
+      return;
+    } else {
+      s.landed = PHASE_DECIDED;
+      ++tally[PHASE_DECIDED];
+      if (s.landed_before_pop) ++decided_before_pop_;
+      pass_on(s, cycle, false);
+      return;
+    }
+  }
+  s.landed = phase;
+  ++tally[phase];
+  apply_abort(s, phase, cycle, false);
+}
+
+// After a decision the abort looks for the next open job with the tag, and without one it sets
+// ABORT_NO_MATCH. While a race is open what it would do there is only provisional.
+void Soak::pass_on(SoakJob& s, uint64_t cycle, bool pending) {
+  SoakJob* twin = s.twin >= 0 ? jobs_[size_t(s.twin)].get() : nullptr;
+  if (twin && twin->job->pushed && !twin->job->completed) {
+    if (!pending) {
+      twin->abort_landed = true;
+      twin->from_twin = true;
+      twin->landed_before_pop = true;
+      meet(*twin, cycle);
+      return;
+    }
+    // the twin cannot have started a half before the decision of the job ahead of it
+    record_landing(*twin, cycle);
+    s.twin_phase = phase_at(*twin);
+    apply_abort(*twin, s.twin_phase, cycle, true);
+    return;
+  }
+  EventPtr event = sticky_.add(STATUS_ABORT_NO_MATCH, cycle, cycle, true, pending);
+  if (pending) s.race_event = event;
+}
+
+void Soak::expect_aborted(SoakJob& s, int phase) {
+  JobData& job = *s.job;
+  job.expect_status = JOB_ABORTED;
+  job.abort_sent = true;
+  if (phase == PHASE_QUEUED || phase == PHASE_LOADING) job.may_decode = false;
+}
+
+void Soak::apply_abort(SoakJob& s, int phase, uint64_t cycle, bool pending) {
+  auto add = [&](uint64_t first, uint64_t last, bool certain) {
+    EventPtr event = sticky_.add(STATUS_UNKNOWN_PACKET, first, last, certain, pending);
+    if (pending) s.pending_events.push_back(event);
+    return event;
+  };
+  if (!pending) expect_aborted(s, phase);
+  switch (phase) {
+    case PHASE_QUEUED:
+      // a packet already on its way is stale and dropped when it is placed
+      if (s.packet_sent && !s.stale_event) s.stale_event = add(kNever, kNever, true);
+      break;
+    case PHASE_LOADING:
       // The specification does not say whether dropping the rest of a loading packet flags it.
-      if (s.landed == PHASE_LOADING) {
-        s.drop_event = sticky_.add(STATUS_UNKNOWN_PACKET, result.cycle - kStickyLag, kNever, false);
-      }
+      s.drop_event = add(cycle - kStickyLag, kNever, false);
       break;
     case PHASE_LOADED:
-      job.expect_status = JOB_ABORTED;
-      job.abort_sent = true;
       // a tail still in the input buffer is dropped as the rest of a loading packet
-      if (s.tail_cycle == 0 || s.tail_cycle + 8 >= result.cycle) {
-        sticky_.add(STATUS_UNKNOWN_PACKET, result.cycle - kStickyLag, result.cycle + 8, false);
-      }
+      if (s.tail_cycle == 0 || s.tail_cycle + 8 >= cycle) add(cycle - kStickyLag, cycle + 8, false);
       break;
-    case PHASE_DECODING: {
-      job.expect_status = JOB_ABORTED;
-      job.abort_sent = true;
-      s.halves_at_abort = job.halves_done;
-      const int writes = env_.decoding_job() == s.job ? env_.decoding_half_writes() : 0;
-      s.half_at_abort = env_.decoding_job() == s.job ? env_.decoding_half() : -1;
-      s.writes_at_abort = writes;
-      if (s.half_end) {
-        const bool seen =
-            int(job.halves.size()) > s.plan_half && job.halves[size_t(s.plan_half)].complete;
-        s.edge_offset =
-            seen ? int64_t(result.cycle) - int64_t(job.halves[size_t(s.plan_half)].last_write_cycle)
-                 : -1;
-        ++half_end_landed_;
-        if (s.edge_offset != 0) {
-          env_.note("half-end abort of " + who + " landed " + std::to_string(s.edge_offset) +
-                    " cycles from the last write-back of half " + std::to_string(s.plan_half));
-        }
-      }
-      break;
-    }
-    default:
-      if (s.decided_cycle == 0 || result.cycle < s.decided_cycle + kDecidedGap / 2) {
-        env_.error("testbench: the abort of " + who + " landed at cycle " +
-                   std::to_string(result.cycle) + " too close to its last write-back (cycle " +
-                   std::to_string(s.decided_cycle) + ") to predict the outcome");
-      }
-      if (s.landed_before_pop) ++decided_before_pop_;
-      sticky_.add(STATUS_ABORT_NO_MATCH, result.cycle, result.cycle, true);
-      break;
+    default: break;
   }
+}
+
+void Soak::resolve_races() {
+  for (size_t i = 0; i < races_.size();) {
+    SoakJob& s = *races_[i];
+    const int outcome = race_outcome(s);
+    if (outcome < 0) {
+      ++i;
+      continue;
+    }
+    races_.erase(races_.begin() + long(i));
+    settle_race(s, outcome == 1);
+  }
+}
+
+// The hard-decision packet of the job shows that its decision won, which it sends before its
+// completion. A completed half of its twin shows that the abort took the job, and so does an
+// ABORTED completion.
+int Soak::race_outcome(const SoakJob& s) const {
+  const JobData& job = *s.job;
+  if (s.twin_phase != PHASE_NONE && jobs_[size_t(s.twin)]->job->halves_done > 0) return 0;
+  const auto& packets = env_.hard_packets();
+  for (size_t i = s.packet_scan; i < packets.size(); ++i) {
+    if (packets[i].tag == job.desc.tag) return 1;
+  }
+  if (job.completed) return job.completion.status == JOB_OK ? 1 : 0;
+  return -1;
+}
+
+void Soak::settle_race(SoakJob& s, bool decided) {
+  JobData& job = *s.job;
+  s.race_open = false;
+  s.race_result = decided ? 1 : 0;
+  SoakJob* twin = s.twin_phase != PHASE_NONE ? jobs_[size_t(s.twin)].get() : nullptr;
+  int* tally = s.from_twin ? twin_landed_ : landed_;
+  std::vector<std::string> faults;
+  if (decided) {
+    job.expect_status = JOB_OK;
+    s.landed = PHASE_DECIDED;
+    ++races_decided_;
+    if (s.landed_before_pop) ++decided_before_pop_;
+    if (s.race_event) faults.push_back(sticky_.confirm(s.race_event));
+    if (twin) {
+      for (const auto& event : twin->pending_events) faults.push_back(sticky_.confirm(event));
+      twin->abort_landed = true;
+      twin->from_twin = true;
+      twin->landed_before_pop = !twin->job->completed;
+      twin->landed = s.twin_phase;
+      expect_aborted(*twin, s.twin_phase);
+      ++twin_landed_[s.twin_phase];
+    }
+  } else {
+    s.landed = PHASE_DECODING;
+    ++races_aborted_;
+    if (s.race_event) faults.push_back(sticky_.cancel(s.race_event));
+    if (twin) {
+      for (const auto& event : twin->pending_events) faults.push_back(sticky_.cancel(event));
+      twin->stale_event.reset();
+      twin->drop_event.reset();
+    }
+  }
+  ++tally[s.landed];
+  if (twin) twin->pending_events.clear();
+  for (const auto& fault : faults) {
+    if (fault.empty()) continue;
+    env_.error("abort of job " + std::to_string(job.id) + " in the cycle after its last " +
+               "write-back, " + (decided ? "decision won: " : "abort won: ") + fault);
+  }
+}
+
+// Whether the job's status still hangs on an open race
+bool Soak::outcome_open(const SoakJob& s) const {
+  if (s.race_open) return true;
+  if (s.twin_of < 0) return false;
+  const SoakJob& first = *jobs_[size_t(s.twin_of)];
+  return first.race_open && first.twin_phase != PHASE_NONE;
+}
+
+// Cycles from the last write-back of the half in progress at the abort, if it completed, or else of
+// the half before it
+bool Soak::edge_offset(const SoakJob& s, int& half, int64_t& offset) const {
+  if (s.region < REGION_MID_HALF) return false;
+  const JobData& job = *s.job;
+  for (half = s.halves_at_abort; half >= std::max(0, s.halves_at_abort - 1); --half) {
+    const uint64_t cycle = last_write(job, half);
+    if (cycle == kNever) continue;
+    offset = int64_t(s.abort_cycle) - int64_t(cycle);
+    return true;
+  }
+  return false;
 }
 
 void Soak::change_phase(uint64_t now) {
@@ -724,10 +1039,9 @@ void Soak::change_phase(uint64_t now) {
   env_.set_input_gaps(input_gaps[env_.random_int(0, 4)]);
   const int ready = env_.random_int(0, 5);
   env_.set_output_ready(output_ready[ready]);
-  bool half_end_pending = false;
-  for (const SoakJob* s : active_)
-    half_end_pending = half_end_pending || (s->half_end && s->plan_pending());
-  const int gaps = half_end_pending ? 0 : env_.random_int(0, 3);
+  bool timed_pending = false;
+  for (const SoakJob* s : active_) timed_pending = timed_pending || (s->timed && s->plan_pending());
+  const int gaps = timed_pending ? 0 : env_.random_int(0, 3);
   env_.set_apb_idle_gaps(gaps);
   if (gaps != 0 || apb_gaps_ != 0) gaps_zero_since_ = now;
   apb_gaps_ = gaps;
@@ -743,7 +1057,7 @@ void Soak::change_phase(uint64_t now) {
 }
 
 void Soak::random_traffic() {
-  if (!env_.apb_idle() || !env_.chance(apb_rate_)) return;
+  if (!env_.apb_idle() || !env_.chance(apb_rate_) || timed_abort_near()) return;
   const int roll = env_.random_int(0, 99);
   if (roll < 30) {
     post_status_read(false);
@@ -875,7 +1189,7 @@ bool Soak::settled() const {
   for (const auto& s : jobs_) {
     if (s->plan_pending()) return false;
   }
-  return next_packet_ == jobs_.size() && unknown_aborts_inflight_ == 0 &&
+  return next_packet_ == jobs_.size() && races_.empty() && unknown_aborts_inflight_ == 0 &&
          stat_clear_inflight_ == 0 && (irq_state_ == IrqState::Idle) && env_.input_idle();
 }
 
@@ -909,6 +1223,7 @@ void Soak::post_status_read(bool from_irq) {
 }
 
 void Soak::check_status(uint32_t status, uint64_t cycle) {
+  sticky_.observe(status, cycle);
   if (status & ~(kStickyBits | STATUS_COMP_AVAILABLE)) env_.error("STATUS reads " + hex(status));
   for (uint32_t bit = 1; bit <= 8; bit <<= 1) {
     const bool set = (status & bit) != 0;
@@ -981,7 +1296,11 @@ void Soak::check_counter(uint32_t address, uint32_t value, uint64_t cycle) {
   for (size_t j = 0; j < pushed; ++j) {
     const JobData& job = *jobs_[j]->job;
     int lo = 0, hi = 0;
-    if (address == REG_STAT_CRC_PASS) {
+    if (outcome_open(*jobs_[j])) {
+      // OK or ABORTED, and its completion may already be counted
+      if (address == REG_STAT_JOBS_OK || address == REG_STAT_JOBS_ABORTED) hi = 1;
+      if (address == REG_STAT_CRC_PASS) hi = job.model.crc_pass ? 1 : 0;
+    } else if (address == REG_STAT_CRC_PASS) {
       if (job.expect_status == JOB_OK) {
         if (!job.exact) {
           lo = job.completed ? int(job.completion.crc_pass) : 0;
@@ -1086,16 +1405,28 @@ void Soak::final_checks() {
         }
         break;
       case PHASE_DECODING: {
-        if (job.halves_done != s.halves_at_abort) {
+        // The half in progress counts if its last write-back is performed while the abort takes
+        // effect, and after that nothing of the job is issued or written back.
+        if (job.halves_done != s.halves_at_abort && job.halves_done != s.halves_at_abort + 1) {
           env_.error(who + " aborted after " + std::to_string(s.halves_at_abort) +
                      " halves at cycle " + std::to_string(s.abort_cycle) + " completed " +
                      std::to_string(job.halves_done));
+        }
+        const uint64_t reach = s.abort_cycle + kAbortReach;
+        for (const HalfRecord& half : job.halves) {
+          const bool started = half.start_cycle > reach;
+          if (!started && (half.writes == 0 || half.last_write_cycle <= reach)) continue;
+          env_.error(who + " aborted at cycle " + std::to_string(s.abort_cycle) +
+                     (started ? " started half " : " wrote back half ") +
+                     std::to_string(half.half) + " at cycle " +
+                     std::to_string(started ? half.start_cycle : half.last_write_cycle));
         }
         break;
       }
       default: break;
     }
   }
+  if (!races_.empty()) env_.error("testbench: an abort in the cycle of a decision was not settled");
 
   // statistics at rest
   const size_t popped = env_.completions().size();
@@ -1147,20 +1478,53 @@ void Soak::report() {
        << " rejected, " << probes_ << " reserved-tag probes, " << nonperm_ << " non-permutation";
   env_.note(text.str());
   text.str("");
-  text << "aborts landed while";
+  text << "aborts landed";
+  for (int region = 0; region < REGION_COUNT; ++region)
+    text << (region ? ", " : " ") << kRegionNames[region] << " " << regions_[region];
+  text << "; by the job's state";
   for (int phase = PHASE_QUEUED; phase < PHASE_COUNT; ++phase)
-    text << " " << kPhaseNames[phase] << " " << landed_[phase];
-  text << " (" << decided_before_pop_ << " decided before the completion was read, "
-       << half_end_landed_ << " on the last write-back of a half), " << cancelled_
-       << " plans cancelled, " << unknown_aborts_ << " aborts of unused tags";
+    text << (phase == PHASE_QUEUED ? " " : ", ") << kPhaseNames[phase] << " " << landed_[phase];
+  text << "; " << cancelled_ << " plans cancelled, " << unknown_aborts_ << " aborts of unused tags";
   env_.note(text.str());
-  text.str("");
-  for (const auto& s : jobs_) {
-    if (s->half_end && s->abort_landed) {
-      text << " " << s->job->id << " (half " << s->plan_half << ", tag " << s->job->desc.tag << ")";
+
+  // cycles from the last write-back of the half, or write-backs left in a half cut short
+  int decision_aborted = 0, decision_won = 0;
+  for (int region : {int(REGION_HALF_END), int(REGION_DECISION)}) {
+    std::map<int64_t, int> offsets, left;
+    for (const auto& s : jobs_) {
+      if (!s->abort_landed || s->from_twin || s->region != region) continue;
+      if (region == REGION_DECISION) {
+        ++(s->landed == PHASE_DECIDED ? decision_won : decision_aborted);
+      }
+      int half = 0;
+      int64_t offset = 0;
+      const bool known = edge_offset(*s, half, offset);
+      if (known && half == s->halves_at_abort) {
+        ++offsets[offset];
+      } else if (s->writes_at_abort > 0) {
+        ++left[segment_steps(s->job->desc.k) - s->writes_at_abort];
+      } else if (known) {
+        ++offsets[offset];
+      }
     }
+    text.str("");
+    text << kRegionNames[region] << " aborts by cycles from the last write-back of the half:";
+    for (const auto& entry : offsets) text << " " << entry.first << "x" << entry.second;
+    if (offsets.empty()) text << " none";
+    text << "; halves cut short, by write-backs left:";
+    for (const auto& entry : left) text << " " << entry.first << "x" << entry.second;
+    if (left.empty()) text << " none";
+    env_.note(text.str());
   }
-  if (!text.str().empty()) env_.note("aborts on the last write-back of a half:" + text.str());
+  text.str("");
+  text << "near the decision " << decision_aborted << " aborted and " << decision_won
+       << " decided, in the cycle after the last write-back " << races_aborted_ << " aborted and "
+       << races_decided_ << " decided, " << decided_before_pop_
+       << " decided before the completion was read; " << twins_
+       << " jobs pushed behind one with the same tag, aborted after its decision while";
+  for (int phase = PHASE_QUEUED; phase <= PHASE_DECODING; ++phase)
+    text << " " << kPhaseNames[phase] << " " << twin_landed_[phase];
+  env_.note(text.str());
   text.str("");
   text << status_reads_ << " STATUS, " << level_reads_ << " LEVEL and " << stat_reads_
        << " statistics reads, " << irq_services_ << " interrupts served, " << stat_clears_
@@ -1190,10 +1554,21 @@ void Soak::dump_jobs() {
                     : "");
     if (s->abort_landed) {
       std::printf(
-          "        abort landed at cycle %llu, monitor: %d halves done, half %d at %d of %d "
-          "write-backs\n",
-          (unsigned long long)s->abort_cycle, s->halves_at_abort, s->half_at_abort,
-          s->writes_at_abort, segment_steps(d.k));
+          "        abort landed at cycle %llu in region %s, monitor: %d halves done, %d of %d "
+          "write-backs of the next",
+          (unsigned long long)s->abort_cycle, s->region >= 0 ? kRegionNames[s->region] : "-",
+          s->halves_at_abort, s->writes_at_abort, segment_steps(d.k));
+      int half = 0;
+      int64_t offset = 0;
+      if (edge_offset(*s, half, offset))
+        std::printf(", %+lld cycles from the last write-back of half %d", (long long)offset, half);
+      if (s->race_result >= 0)
+        std::printf(", in the decision cycle, the %s won", s->race_result ? "decision" : "abort");
+      if (s->race_open) std::printf(", in the decision cycle, not settled");
+      if (s->from_twin)
+        std::printf(", reached after the decision of job %d", jobs_[size_t(s->twin_of)]->job->id);
+      if (s->twin >= 0) std::printf(", next job with the tag %d", jobs_[size_t(s->twin)]->job->id);
+      std::printf("\n");
       for (const HalfRecord& half : job.halves) {
         std::printf("        half %d start %llu writes %d first %llu last %llu%s\n", half.half,
                     (unsigned long long)half.start_cycle, half.writes,
@@ -1234,6 +1609,13 @@ void Soak::run() {
         env_.run(env_.random_int(1, 200));
       }
       push(s);
+      if (s.twin_planned) {
+        SoakJob& twin = create_job(false, s.job->desc.tag);
+        twin.twin_of = s.index;
+        s.twin = twin.index;
+        push(twin);
+        ++twins_;
+      }
       if (s.probe_planned) probe_reservation(s);
     }
 
