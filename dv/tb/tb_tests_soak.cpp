@@ -225,6 +225,7 @@ struct SoakJob {
   bool twin_planned = false;
   int twin = -1;     // the next job with the same tag, pushed right after this one
   int twin_of = -1;  // the job this one is the twin of
+  int probe_of = -1;  // the job aborted while queued whose reserved tag this one probes
   bool abort_posted = false;
   bool abort_landed = false;
   bool plan_cancelled = false;
@@ -421,19 +422,21 @@ int Soak::allocate_tag() {
 
 // A tag is reused only when nothing of its last job can still meet the new one: its completion was
 // read, its packet is in, its abort has landed, and after an abort a later job has loaded, which
-// ends any reservation of the tag.
+// ends any reservation of the tag. A twin or a probe also holds the tag for the job before it.
 bool Soak::tag_free(int tag) const {
   if (tag_abort_inflight_[tag] > 0) return false;
   const int user = tag_user_[tag];
   if (user < 0) return true;
-  const SoakJob& s = *jobs_[user];
+  const SoakJob& s = *jobs_[size_t(user)];
   if (!s.job->completed) return false;
-  if (s.packet_wanted && s.tail_cycle == 0) return false;
-  if (s.plan_pending() || s.race_open) return false;
-  if (s.abort_landed && s.landed != PHASE_DECIDED && max_started_index_ <= s.index) return false;
-  if (s.twin_of >= 0) {
-    const SoakJob& first = *jobs_[size_t(s.twin_of)];
-    if (first.plan_pending() || first.race_open) return false;
+  for (int index : {user, s.twin_of, s.probe_of}) {
+    if (index < 0) continue;
+    const SoakJob& holder = *jobs_[size_t(index)];
+    if (holder.packet_wanted && holder.tail_cycle == 0) return false;
+    if (holder.plan_pending() || holder.race_open) return false;
+    if (holder.abort_landed && holder.landed != PHASE_DECIDED &&
+        max_started_index_ <= holder.index)
+      return false;
   }
   return true;
 }
@@ -597,6 +600,7 @@ void Soak::probe_reservation(SoakJob& aborted) {
   SoakJob& probe = *record;
   probe.index = int(jobs_.size());
   probe.probe = true;
+  probe.probe_of = aborted.index;
   probe.job = env_.make_rejected(aborted.job->desc);
   tag_user_[aborted.job->desc.tag] = probe.index;
   jobs_.push_back(std::move(record));
