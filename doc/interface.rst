@@ -411,7 +411,8 @@ Observation points
 ------------------
 
 Verification may observe the write-back request at the input of the extrinsic
-memory (``u_ext_mem.perm_ext_wr``, type ``ext_write_t``), together with the
+memory (``u_ext_mem.perm_ext_wr``, type ``ext_write_t``), which is performed
+unless ``u_ext_mem.ctrl_dp_flush`` is high in the same cycle, together with the
 job and half configuration broadcasts (``u_iter_ctrl.ctrl_job_cfg``,
 ``u_iter_ctrl.ctrl_half_cfg``, ``u_iter_ctrl.ctrl_half_start``). Entry ``b`` of
 ``data_even`` at ``row_even`` belongs to natural position ``b*M + 2*row_even``,

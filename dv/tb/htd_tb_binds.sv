@@ -1,6 +1,7 @@
 bind htd_ext_mem htd_tb_ext_monitor u_tb_ext_monitor (
-    .clk        (clk),
-    .perm_ext_wr(perm_ext_wr)
+    .clk          (clk),
+    .ctrl_dp_flush(ctrl_dp_flush),
+    .perm_ext_wr  (perm_ext_wr)
 );
 
 bind htd_iter_ctrl htd_tb_half_monitor u_tb_half_monitor (

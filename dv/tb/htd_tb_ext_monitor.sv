@@ -4,6 +4,7 @@ module htd_tb_ext_monitor
   import htd_pkg::*;
 (
     input logic       clk,
+    input logic       ctrl_dp_flush,
     input ext_write_t perm_ext_wr
 );
 
@@ -22,9 +23,10 @@ module htd_tb_ext_monitor
     input int last
   );
 
-  // Lanes first, then the row write that commits them.
+  // Lanes first, then the row write that commits them. A request in a flush
+  // cycle is dropped by the memory, so it is not reported.
   always_ff @(posedge clk) begin
-    if (perm_ext_wr.valid) begin
+    if (perm_ext_wr.valid && !ctrl_dp_flush) begin
       for (int lane = 0; lane < NUM_SISO; lane++) begin
         htd_tb_ext_lane(
             lane, int'(unsigned'(perm_ext_wr.data_even[lane].sys)),
