@@ -85,3 +85,10 @@ endif
 # TIMING REPAIR
 export PRE_CTS_TCL = $(HTD_ROOT)/syn/repair_timing.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HTD_ROOT)/syn/repair_timing.tcl
+
+# The clock pins of a lane's register files are reached through a longer routed branch than the
+# CTS estimate, which took 9 ps of hold slack at the fast corner after routing, so hold repair
+# aims at 20 ps.
+ifeq ($(BLOCK),htd_siso)
+export HOLD_SLACK_MARGIN = 20
+endif
