@@ -380,6 +380,8 @@ Where requests meet
 - A push in the cycle in which a slot is freed: the push sees the slots as
   they were at the start of the cycle.
 - A CRC stop and an agreement stop after the same half: the stop reason is CRC.
+- A ``STAT_CLEAR`` write and a counted event in one cycle: every counter reads
+  zero after the clear, so that event is not counted.
 - A packet beat and an abort of the same job in one cycle: the beat is part of
   the loading job, which then completes ABORTED.
 - A reservation and the end of the reservation of another tag in one cycle:
