@@ -673,7 +673,7 @@ Results
 -------
 
 The figures below were measured by ``make -C dv/coverage coverage`` in the
-default build (S=16, W=32, LLR_WIDTH=6) over the 51 tests of
+default build (S=16, W=32, LLR_WIDTH=6) over the 67 tests of
 ``dv/tb/tests.txt``. Files not listed are at 100 % line and branch coverage.
 
 .. list-table::
@@ -684,10 +684,10 @@ default build (S=16, W=32, LLR_WIDTH=6) over the 51 tests of
      - Branch
    * - ``htd_iter_ctrl.sv``
      - 22/22 (100 %)
-     - 41/42 (97.6 %)
+     - 39/40 (97.5 %)
    * - ``htd_llr_place.sv``
-     - 21/23 (91.3 %)
-     - 38/42 (90.5 %)
+     - 22/23 (95.7 %)
+     - 42/42 (100 %)
    * - ``htd_siso.sv``
      - 12/13 (92.3 %)
      - 29/30 (96.7 %)
@@ -695,14 +695,14 @@ default build (S=16, W=32, LLR_WIDTH=6) over the 51 tests of
      - 16/17 (94.1 %)
      - 13/14 (92.9 %)
    * - Total
-     - 420/424 (99.1 %)
-     - 555/562 (98.8 %)
+     - 421/424 (99.3 %)
+     - 557/560 (99.5 %)
 
 Three line points are excluded, the ``default`` arms of the state machines in
 ``htd_crc_second_pass``, ``htd_iter_ctrl`` and ``htd_output``. Every cover
-point was hit. The least hit were ``cp_abort_decoding`` (2),
-``cp_second_pass_queued`` (6), ``cp_status_input_error`` (9) and
-``cp_iterations_7`` (11).
+point was hit. The least hit were ``cp_iterations_8`` (13),
+``cp_status_input_error`` (16), ``cp_iterations_7`` (17) and
+``cp_completion_fifo_full`` (19).
 
 Each uncovered point is a feature that no test reaches, a path that the
 current timing never takes, or an arm that the tool does not count.
@@ -713,15 +713,10 @@ current timing never takes, or an arm that the tool does not count.
    * - Location
      - Condition not reached
      - Reason
-   * - ``htd_llr_place.sv`` 167 to 171
-     - Abort of a loading job while a beat is at the head of the input buffer
-     - Untested feature
-   * - ``htd_llr_place.sv`` 209
-     - ``sop`` beat ending a drop
-     - Untested feature
-   * - ``htd_llr_place.sv`` 240
-     - Packet for no waiting job that is a single beat with ``llr_tlast``
-     - Untested feature
+   * - ``htd_llr_place.sv`` 167 to 168
+     - Abort of a loading job while a ``sop`` beat that cuts its packet is at
+       the head of the input buffer
+     - Not reached, and the outcome is not specified
    * - ``htd_iter_ctrl.sv`` 232
      - ``ext_ctrl_half_done`` while the CRC result of a natural half is still
        pending
