@@ -113,81 +113,108 @@ figure names the make target that measured it.
 | Gap between halves, within and across jobs, W=32 | at most 32 cycles | 32 cycles | `make test-long`, also `make test` on 12 blocks |
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 878 Mbit/s (6144 bits per 2688 cycles) | `make test-long` |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` |
+| Full top-level list (67 tests) at the eight further builds below | pass | 67 of 67 at each build | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
+| Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24 | `soak_random +jobs=600 +seed=N` on the `make test-top` binary |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.167 dB and 0.147 dB (quantizer scale 4, the model's default) | `make perf` |
 | Same at K=6144 | at most 0.15 dB | 0.180 dB and 0.188 dB | `make perf` |
-| Line and branch coverage of the RTL by the top-level list | 90% | 99.1% lines, 98.8% branches, 30 of 30 cover points | `make coverage` |
+| Line and branch coverage of the RTL by the top-level list | 90% | 99.3% lines (421/424), 99.5% branches (557/560), 30 of 30 cover points, over the 67 tests | `make coverage` |
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
-| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 603,366 cells, 66,103 flops, 191 macros, worst setup slack +209.2 ps | `make synth` |
-| Synthesis at S=4, same | 2604 ps | 261,010 cells, 32,138 flops, 37 macros, worst setup slack +210.1 ps | `make synth NUM_SISO=4` |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 3 of 13 blocks laid out, all met (table below) | `make pnr BLOCK=...` |
-| Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0), on the S=4 netlist of the RTL before the changes of the reset ports, tags, boundary metrics and SISO stores | `make gate-reset NUM_SISO=4` |
+| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 606,848 cells, 66,099 flops, 191 macros, worst setup slack +301.2 ps | `make synth` |
+| Synthesis at S=4, same | 2604 ps | 261,365 cells, 32,134 flops, 37 macros, worst setup slack +211.8 ps | `make synth NUM_SISO=4` |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 9 of 13 blocks met; `htd_siso` missed hold at BC by 8.7 ps, the 768 x 60 RAM missed after two attempts, and `htd_llr_loader` and the shared part of `htd_siso_array` have no layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
+| One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` |
+| Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` |
 
-The full top-level list passes at the default build. CI runs the subset at
-(4, 16, 5) and (8, 64, 8) (`make test-params`), and the decode tests on the
-macro models at (4, 32, 6) and (8, 64, 8) (`make test-macros`). Lint covers the
-builds (S, W, LLR_WIDTH) = (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6),
-(8, 32, 6), (16, 64, 5), (4, 32, 8) and (16, 32, 8). The full top-level list
-was last run at those further builds before the changes of the reset ports,
-tags, boundary metrics and SISO stores. Throughput limits apply to the default
+The gate-level figures and the synthesis figures are from netlists of the RTL
+of this release. CI runs the full top-level list at the default build, the
+subset of `dv/tb/tests_params.txt` at (4, 16, 5) and (8, 64, 8) (`make
+test-params`), and the decode tests on the macro models at (4, 32, 6) and (8,
+64, 8) (`make test-macros`). Lint covers the builds (S, W, LLR_WIDTH) = (4,
+16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6), (16, 64, 5), (4, 32,
+8) and (16, 32, 8), and the full list was run at each of them outside CI.
+`make test-long`, `make perf`, the soak seeds, synthesis, layout and the
+gate-level targets run outside CI. Throughput limits apply to the default
 build.
 
-### Flops and macros per unit
+### Cells, flops and macros per unit
 
-From `make synth` (flattened, so combinational cells carry no unit name and
-only flops and macros are placed per unit).
+Flops and macros come from `make synth`, which flattens the design, so its
+combinational cells carry no unit name. Cells come from synthesis of each unit
+as a block (`make pnr BLOCK=<unit> PNR_STEP=synth`, with `PNR_NUM_SISO=16` for
+the default build), where no logic is optimized across unit boundaries, so
+they add up to more than the flattened design (760,666 against 606,848 at
+S=16, 297,906 against 261,365 at S=4). The SISO array is its shared part plus
+S lanes, and `htd_ext_mem` its shared part plus two extrinsic RAMs and four
+hard-decision buffers. The flattened netlist has 10 (S=16) and 14 (S=4) flops
+whose names carry no unit, the three of the reset synchronizer among them.
 
-| Unit | S=16 flops | S=16 macros | S=4 flops | S=4 macros |
-|---|---|---|---|---|
-| `htd_crc` | 5,091 | 0 | 2,309 | 0 |
-| `htd_ext_mem` | 14,466 | 16 | 12,932 | 12 |
-| `htd_iter_ctrl` | 197 | 0 | 197 | 0 |
-| `htd_llr_loader` | 7,786 | 96 | 2,892 | 8 |
-| `htd_output` | 641 | 0 | 637 | 0 |
-| `htd_perm_net` | 5,620 | 3 | 3,058 | 0 |
-| `htd_qpp_agu` | 580 | 0 | 281 | 0 |
-| `htd_regs` | 2,343 | 0 | 2,343 | 0 |
-| `htd_siso_array` | 29,369 | 76 | 7,475 | 17 |
-| one `htd_siso` lane | 1,586 | 3 | 1,586 | 3 |
-
-The reset synchronizer holds the remaining few flops. Cells per unit of the
-S=4 build, from synthesis of each unit as a layout block, are in the layout
-tables below.
+| Unit | S=16 cells | S=16 flops | S=16 macros | S=4 cells | S=4 flops | S=4 macros |
+|---|---|---|---|---|---|---|
+| `htd_crc` | 39,886 | 5,091 | 0 | 18,214 | 2,309 | 0 |
+| `htd_ext_mem` | 105,789 | 14,466 | 16 | 92,333 | 12,932 | 12 |
+| `htd_iter_ctrl` | 3,883 | 193 | 0 | 3,869 | 193 | 0 |
+| `htd_llr_loader` | 81,478 | 7,786 | 96 | 28,713 | 2,892 | 8 |
+| `htd_output` | 6,784 | 641 | 0 | 5,195 | 637 | 0 |
+| `htd_perm_net` | 41,841 | 5,620 | 3 | 15,983 | 3,058 | 0 |
+| `htd_qpp_agu` | 4,348 | 580 | 0 | 2,865 | 281 | 0 |
+| `htd_regs` | 13,094 | 2,343 | 0 | 12,982 | 2,343 | 0 |
+| `htd_reset_sync` | 8 | - | 0 | 8 | - | 0 |
+| `htd_siso_array` | 463,555 | 29,369 | 76 | 117,744 | 7,475 | 17 |
+| one `htd_siso` lane | 25,875 | 1,586 | 3 | 25,875 | 1,586 | 3 |
 
 ### Layout
 
 The S=4 top is far above the roughly 40,000 cells that the machine lays out as
 one block, so `make pnr` runs it unit by unit: each top-level unit, the SISO
-array as one `htd_siso` lane plus the array's shared part, and the hard-decision
-and extrinsic RAMs of `htd_ext_mem` on their own. Each block gets the same
-`syn/config.mk` and `syn/constraint.sdc`, with 40% of the period for the logic
-outside it on every port and zero minimum delays. The cells of a laid-out
-block are those of its final layout, hold buffers included and fill and tap
-cells left out. The lane's window buffer and alpha stack are register-file
-macros, so they need no block of their own.
+array as one `htd_siso` lane plus the array's shared part, and the
+hard-decision and extrinsic RAMs of `htd_ext_mem` on their own. A lane keeps
+its window buffer and alpha stack, which are register-file macros. Each block
+gets `syn/config.mk` and `syn/constraint.sdc`, with 40% of the period for the
+logic outside it on every port (10% on the job ring inputs, which
+`htd_regs` drives from flops) and zero minimum delays. The blocks laid out
+before the ring inputs got their own budget were timed with 40% on them. The
+cells of a laid-out block are those of its final layout, hold buffers included
+and fill and tap cells left out. `rst_n` of a unit is the synchronized reset,
+timed by recovery and removal checks.
 
-| Block | Cells | Area (um^2) | Routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | Result |
-|---|---|---|---|---|---|---|---|
-| `htd_qpp_agu` | 3,162 | 403.6 | all | 0 | +1014.3 / +26.4 | +1323.1 / +6.3 | met |
-| `htd_output` | 6,392 | 756.2 | all | 0 | +1055.3 / +31.4 | +1346.5 / +8.2 | met |
-| `htd_crc` | 21,637 | 2813.7 | all | 0 | +844.5 / +99.6 | +1246.6 / +29.1 | met (second attempt, after more hold buffers were allowed) |
+| Block | Cells | Area (um^2) | Routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | Reset recovery / removal (ps) | Result |
+|---|---|---|---|---|---|---|---|---|
+| `htd_reset_sync` | 21 | 2.4 | all | 0 | +1345.1 / +15.1 | +1462.5 / +4.3 | +1528.7 / +4.3 | met |
+| `htd_regs` | 15,465 | 2049.4 | all | 0 | +34.4 / +12.5 | +297.8 / +6.0 | +975.1 / +33.9 | met |
+| `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis | | | | | | | not finished |
+| `htd_iter_ctrl` | 5,508 | 505.6 | all | 0 | +52.6 / +45.8 | +308.0 / +7.6 | +1251.0 / +13.2 | met, second attempt |
+| `htd_qpp_agu` | 3,162 | 403.6 | all | 0 | +1014.3 / +26.4 | +1323.1 / +6.3 | +1368.6 / +14.8 | met |
+| `htd_perm_net` | 18,787 | 2521.3 | all | 0 | +835.6 / +90.0 | +1196.0 / +38.5 | +1397.9 / +43.7 | met |
+| `htd_siso` (3 `fakeregfile_32x46`) | 29,391 | 3809.7 | all | 0 | +2.6 / +52.6 | +834.2 / -8.7 | no reset | hold missed at BC |
+| `htd_siso_array` without its lanes (5 macros) | 14,244 at synthesis | | | | | | | not finished |
+| `htd_ext_mem` without its RAMs | 3,717 | 330.0 | all | 0 | +140.1 / +13.0 | +320.5 / +6.3 | +1261.3 / +16.1 | met |
+| `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | met |
+| `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 519 at synthesis | | | | | | | missed after two attempts |
+| `htd_crc` | 21,637 | 2813.7 | all | 0 | +844.5 / +99.6 | +1246.6 / +29.1 | +1234.5 / +38.0 | met, second attempt |
+| `htd_output` | 6,392 | 756.2 | all | 0 | +1055.3 / +31.4 | +1346.5 / +8.2 | +1428.6 / +17.2 | met |
 
-The other blocks have been synthesized as layout blocks but not laid out. Their
-cell counts come from `make pnr BLOCK=... PNR_STEP=synth` on the RTL before
-the changes of the reset ports, tags, boundary metrics and SISO stores of this
-release.
+`make pnr-report` gives the rows of the laid-out blocks and fails, as it must,
+on the blocks without a report. What happened to the others:
 
-| Block | Cells at synthesis |
-|---|---|
-| `htd_reset_sync` | 5 |
-| `htd_regs` | 12,144 |
-| `htd_llr_loader` (8 `fakeram7_256x256`) | 30,225 |
-| `htd_iter_ctrl` | 3,921 |
-| `htd_perm_net` (layout started, detailed routing not finished) | 15,983 |
-| `htd_siso_array` without its lanes (5 macros) | 7,397 |
-| `htd_siso` without its RAMs (47,471 with them in flops) | 26,461 |
-| `htd_ext_mem` without its RAMs (93,881 with them) | 2,463 |
-| `htd_ram_1r1w` 24 x 128, hard-decision buffer, four of them | 22,208 |
-| `htd_ram_1r1w` 768 x 60, extrinsic RAM, two of them (6 macros each) | 519 |
+- `htd_siso` missed hold at the fast corner on 17 endpoints by up to 8.7 ps
+  after routing, the worst on the write data of its register files, which
+  have a 50 ps hold time. A second attempt with a 20 ps hold repair margin
+  (`HOLD_SLACK_MARGIN` in `syn/config.mk`) was stopped in detailed routing to
+  leave memory to the blocks routing beside it, and has no result.
+- `htd_llr_loader` and the shared part of `htd_siso_array` were stopped by the
+  kernel in detailed routing for lack of memory (9.3 GB and 6.9 GB) while
+  other blocks ran. The loader's resumed routing was stopped at 10% to free
+  the machine. Neither has been re-run.
+- The 768 x 60 extrinsic RAM failed twice before routing: at 40% utilization
+  the macro placer found no arrangement of its six macros, and at 20% the hold
+  repair at clock tree synthesis reached its buffer limit, because its inputs
+  reach the macros directly with zero minimum input delays.
+- `htd_iter_ctrl` missed setup at the slow corner by 26.3 ps in its first
+  attempt, on the path from the job ring's descriptors through the next-job
+  configuration to `ctrl_next_cfg`, which crossed the block with 40% of the
+  period budgeted on each side. Its second attempt used the 10% budget of the
+  ring inputs. `htd_crc` met in its second attempt, after more hold buffers
+  were allowed.
 
 ## Known issues
 
@@ -201,29 +228,31 @@ release.
   boundary metrics in every half gives 0.05 and 0.03 dB, but it needs an
   acquisition recursion in each SISO and about 16 more cycles per half, which
   are not built.
-- `make pnr` has laid out 3 of the 13 blocks of the S=4 build (all met). The
-  other blocks have not been laid out. Each block is timed with budgets on its
-  ports, and the assembled units have not been timed together after layout.
-- `make gate-test` has not passed. Its one run, on the S=4 netlist of the RTL
-  before the changes of the reset ports, tags, boundary metrics and SISO
-  stores, decoded both jobs of the smoke test to the model's hard bits and
-  completions but reported a ready output high at cycle 0, which came from the
-  testbench's two-state flop model applying asynchronous clears only on an
-  edge. The model now acts on the level, and the target has not been run since.
-  `make gate-reset` also ran on that older netlist only.
-- The layout blocks are cut at the RAM wrappers and lanes as black boxes, and
-  the `htd_siso` block was synthesized with its window buffer and alpha stack
-  cut out, which are register-file macros in the macro build now.
+- The layout of the S=4 build is incomplete (`make pnr`, table under
+  Layout). 9 of its 13 blocks met every criterion. `htd_siso` missed hold
+  at the fast corner by 8.7 ps on the write data of its register files, and
+  its second attempt has no result. The 768 x 60 extrinsic RAM missed after
+  two attempts, before routing. `htd_llr_loader` and the shared part of
+  `htd_siso_array` were stopped in detailed routing for lack of memory and
+  have no layout.
+- Each layout block is timed with budgets on its ports, and the assembled
+  units have not been timed together after layout.
 - Hold repair adds buffers on inputs that go straight to registers, because
-  the minimum input delays are zero against an ideal clock edge
-  (`htd_crc` got 3,820 hold buffers).
-- The full top-level list was not re-run at the six further builds of the
-  parameter range after this round's RTL changes (only lint, `make
-  test-params` and `make test-macros` were).
+  the minimum input delays are zero against an ideal clock edge (`htd_crc` got
+  3,820 hold buffers).
+- A tag aborted while its job is queued stays reserved until its stale packet
+  is dropped or a later job's packet loads. When the stale packet was dropped
+  before the loader reached the aborted job, the reservation starts after it
+  and lasts until a later job's packet loads, and pushes with that tag are
+  rejected meanwhile. This follows the interface specification.
+- The interface specification does not say whether a loading job aborted in
+  the cycle in which a `sop` beat cuts its packet completes ABORTED or
+  INPUT_ERROR, and no test reaches that cycle.
 
 ## Release status
 
-Every feature listed above is built and tested at the top level, and the
+Every feature of the requirements is built and tested at the top level (the
+table "Features and their tests" in `doc/verification.rst`), and the
 known-issues list holds no data corruption and no hang. The release is not
-named 1.0 yet, because the coding loss misses its target, the layout of the
-S=4 build is incomplete, and the gate-level decode test has not passed.
+named 1.0, because the coding loss misses its target and the layout of the
+S=4 build is incomplete.
