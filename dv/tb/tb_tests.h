@@ -34,6 +34,9 @@ JobPtr awgn_job(Env& env, const Descriptor& desc, double ebn0_db);
 JobPtr saturated_job(Env& env, const Descriptor& desc, bool zero_data = false);
 void submit_stream(Env& env, const std::vector<JobPtr>& jobs);
 void good_jobs(Env& env, int count, int first_tag);
+JobPtr small_job(Env& env, int tag);
+void expect_abort(const JobPtr& job, bool may_decode);
+void expect_input_error(const JobPtr& job);
 int job_cycles(const Descriptor& desc);
 
 }  // namespace tb

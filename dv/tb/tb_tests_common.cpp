@@ -49,6 +49,23 @@ void submit_stream(Env& env, const std::vector<JobPtr>& jobs) {
   }
 }
 
+JobPtr small_job(Env& env, int tag) {
+  static const int sizes[] = {40, 64, 200, 512, 1024};
+  Descriptor desc = make_desc(env, sizes[env.random_int(0, 4)], tag);
+  desc.iter_m1 = env.random_int(0, 2);
+  return awgn_job(env, desc, 1.0);
+}
+
+void expect_abort(const JobPtr& job, bool may_decode) {
+  job->expect_status = JOB_ABORTED;
+  job->may_decode = may_decode;
+}
+
+void expect_input_error(const JobPtr& job) {
+  job->expect_status = JOB_INPUT_ERROR;
+  job->may_decode = false;
+}
+
 void good_jobs(Env& env, int count, int first_tag) {
   static const int sizes[] = {40, 48, 104, 256, 512, 1008, 1024, 2048, 4096, 6144};
   std::vector<JobPtr> jobs;

@@ -29,13 +29,6 @@ void watch_pready(Env& env, int& low_cycles) {
   });
 }
 
-JobPtr small_job(Env& env, int tag) {
-  static const int sizes[] = {40, 64, 200, 512, 1024};
-  Descriptor desc = make_desc(env, sizes[env.random_int(0, 4)], tag);
-  desc.iter_m1 = env.random_int(0, 2);
-  return awgn_job(env, desc, 1.0);
-}
-
 htd_model::ChannelBlock loader_view(const JobData& job) {
   htd_model::ChannelBlock block;
   for (int value : job.sys) block.sys.push_back(saturate_chan(value));
@@ -195,8 +188,7 @@ HTD_TEST(frame_sop_ends_drop, 300000) {
 
   // drop after a tail beat without llr_tlast
   JobPtr missing = small_job(env, 2);
-  missing->expect_status = JOB_INPUT_ERROR;
-  missing->may_decode = false;
+  expect_input_error(missing);
   JobPtr after_missing = small_job(env, 3);
   env.push(missing);
   env.push(after_missing);
@@ -208,8 +200,7 @@ HTD_TEST(frame_sop_ends_drop, 300000) {
 
   // drop after a tag change
   JobPtr changed = small_job(env, 4);
-  changed->expect_status = JOB_INPUT_ERROR;
-  changed->may_decode = false;
+  expect_input_error(changed);
   JobPtr after_change = small_job(env, 5);
   env.push(changed);
   env.push(after_change);
@@ -352,8 +343,7 @@ HTD_TEST(tag_duplicate, 300000) {
   LlrPacket packet = env.build_packet(*loading, true);
   env.send_beats(LlrPacket(packet.begin(), packet.begin() + 100));
   env.run_until([&] { return env.input_idle(); }, 20000, "first beats of the older packet");
-  loading->expect_status = JOB_ABORTED;
-  loading->may_decode = false;
+  expect_abort(loading, false);
   env.abort(12);
   env.send_beats(LlrPacket(packet.begin() + 100, packet.end()));
   env.send_packet(queued);
@@ -401,16 +391,14 @@ HTD_TEST(reg_stats_on_entry, 200000) {
   expect_read(env, REG_STAT_JOBS_REJECTED, 1, "STAT_JOBS_REJECTED with the completion in the FIFO");
 
   JobPtr aborted = small_job(env, 3);
-  aborted->expect_status = JOB_ABORTED;
-  aborted->may_decode = false;
+  expect_abort(aborted, false);
   env.push(aborted);
   env.abort(3);
   wait_level(3);
   expect_read(env, REG_STAT_JOBS_ABORTED, 1, "STAT_JOBS_ABORTED with the completion in the FIFO");
 
   JobPtr broken = small_job(env, 4);
-  broken->expect_status = JOB_INPUT_ERROR;
-  broken->may_decode = false;
+  expect_input_error(broken);
   env.push(broken);
   LlrPacket packet = env.build_packet(*broken, true);
   packet.resize(2);
@@ -452,8 +440,7 @@ HTD_TEST(reset_clears_state, 400000) {
   jobs.push_back(env.make_rejected(bad));
   submit_stream(env, jobs);
   JobPtr broken = small_job(env, 4);
-  broken->expect_status = JOB_INPUT_ERROR;
-  broken->may_decode = false;
+  expect_input_error(broken);
   env.push(broken);
   LlrPacket packet = env.build_packet(*broken, true);
   packet.resize(3);
@@ -464,8 +451,7 @@ HTD_TEST(reset_clears_state, 400000) {
 
   // tag 5 stays reserved
   JobPtr reserved = small_job(env, 5);
-  reserved->expect_status = JOB_ABORTED;
-  reserved->may_decode = false;
+  expect_abort(reserved, false);
   env.push(reserved);
   env.abort(5);
   env.push(env.make_rejected(small_job(env, 5)->desc));

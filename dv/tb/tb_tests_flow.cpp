@@ -22,23 +22,6 @@ Descriptor illegal_desc(Env& env, int rule, int tag) {
   return desc;
 }
 
-JobPtr small_job(Env& env, int tag) {
-  static const int sizes[] = {40, 64, 200, 512, 1024};
-  Descriptor desc = make_desc(env, sizes[env.random_int(0, 4)], tag);
-  desc.iter_m1 = env.random_int(0, 2);
-  return awgn_job(env, desc, 1.0);
-}
-
-void expect_abort(const JobPtr& job, bool may_decode) {
-  job->expect_status = JOB_ABORTED;
-  job->may_decode = may_decode;
-}
-
-void expect_input_error(const JobPtr& job) {
-  job->expect_status = JOB_INPUT_ERROR;
-  job->may_decode = false;
-}
-
 uint32_t read_status(Env& env) { return env.apb_read_expect(REG_STATUS); }
 
 void check_sticky(Env& env, uint32_t bit, bool expected, const char* what) {
