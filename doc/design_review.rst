@@ -201,3 +201,127 @@ the questions it left open are below.
      - The alpha stack is written from the alpha register, not from the ACS
        output.
      - ``make synth`` slack
+
+Backward acquisition
+--------------------
+
+The backward acquisition of every half changes the SISO schedule, the window
+stores and the boundary metric store. Its plan was reviewed before its RTL by
+a reviewer who had only the requirements, the microarchitecture document and
+the plan. The reviewer worked the cases below cycle by cycle from the plan's
+pipeline. The first five rows are faults it showed, the others are the cases
+it worked and found sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K=1056 at S=16, W=32 (windows of 16, 16 and 1 radix-4 steps). The last
+       window's acquisition starts while window 1 still waits for the backward
+       recursion and overwrites window 1's acquired vector, so steps 16 to 31
+       of every lane decode from a vector one step off in every half. The
+       same holds for every K with a last window of one to three radix-4
+       steps and three or more windows (K=136 at S=4, W=16).
+     - Data corruption
+     - An acquisition waits until the window of the acquisition before it has
+       loaded its result. This costs no cycle.
+     - ``acq_short_windows`` at the default build and in ``make test-params``,
+       SISO checker assertion that the acquired vector is never overwritten
+       while a window waits for it
+   * - The plan's busy share of 93% counts cycles in which only backward
+       passes run. If busy meant a lane taking in a step, the share would be
+       192/231 = 83%, below the 85% limit.
+     - Wrong figure
+     - None needed. The interface specification defines ``STAT_SISO_BUSY`` as
+       the cycles in which a SISO recursion holds a valid step, forward or
+       backward, and the testbench counts it that way. The acquisition
+       recursion is not counted.
+     - ``uc1_throughput``
+   * - An acquisition of 16 trellis steps does not fit the schedule. At W=32 a
+       half takes 239 cycles against 232. At W=16 it covers a whole window,
+       so no stored vector at its end exists, ``next`` is rewritten before it
+       is read, three store banks are too few and the acquisition needs 9
+       cycles per 8-cycle window.
+     - Cannot be built
+     - The acquisition is 8 trellis steps long, which meets the coding-loss
+       limit. The plan's fallback to 16 was dropped.
+     - ``make perf``, ``uc1_throughput``
+   * - At P=S lane S-1 reads a neighbour ``head`` buffer and store column that
+       do not exist.
+     - Minor
+     - Lane S-1's neighbour inputs are tied to zero. Its result is never used.
+     - ``make lint``, ``acq_p_sweep``
+   * - The stored vector ``BA`` was described as taken after the steps above
+       offset ``ACQ_STEPS``, one step early.
+     - Minor
+     - It is the vector at offset ``ACQ_STEPS``, once the offsets ``W/2-1``
+       down to ``ACQ_STEPS`` have been processed, in the model and the RTL.
+     - SISO unit testbench and every top-level test against the model
+   * - Short next window. K=544 at S=16, W=32 and K=528 and K=264 at S=8,
+       W=64 (windows of 16 and 1, or 32 and 1, radix-4 steps). The first
+       window's acquisition covers the single step from ``B0(p+1)`` or the
+       tail metrics and loads in time.
+     - None found
+     - None needed
+     - ``corner_k544``, ``acq_short_windows``
+   * - W=16 with ``ACQ_STEPS`` = 4. ``next`` is read 7 cycles after the window
+       starts, before the next window rewrites it at 8. A store bank is reused
+       after 6 cycles of backward pass, within the 8 available. The
+       acquisition takes 5 of every 8 cycles. Write-back routing lives 31 of
+       the 32 cycles the store allows.
+     - None found
+     - None needed. The routing margin of one cycle is asserted by the
+       network checker on every write-back.
+     - ``make test-params`` at (4, 16, 5), ``acq_short_windows``,
+       ``acq_p_sweep``
+   * - P=1. K=40 at W=16 (windows 8, 8, 4), W=32 (16, 4) and W=64 (one window),
+       and K=48. Each non-last window acquires over the next window from a
+       stored ``BA`` or from the tail metrics. ``BA(0)`` and ``B0`` are written
+       and never read.
+     - None found
+     - None needed
+     - ``corner_k40_p1``, ``acq_p_sweep``
+   * - A change of P between jobs (K=6144 with P=16, K=40 with P=1, K=1008
+       with P=8). A job reads stored vectors only from half 2 on, and each was
+       written by half h-2 of the same job, so no vector crosses jobs.
+     - None found
+     - None needed
+     - ``corner_p_change``, ``acq_p_sweep``
+   * - P < S. Lane P-1 takes the tail metrics for its last window and for an
+       acquisition that ends at the block end, and never reads ``B0(P)``. Idle
+       lanes write only their own store columns, which no active lane reads.
+     - None found
+     - None needed
+     - ``acq_p_sweep``, ``mixed_random``
+   * - An abort in the cycle an acquisition reads its start vector, in the
+       cycle a stored vector is written, and while an acquisition runs. The
+       flush clears every valid bit and the queue. A write in the flush cycle
+       lands in rows that the next job rewrites in its halves 0 and 1 before
+       it reads them.
+     - None found
+     - None needed
+     - ``acq_abort_flush``, ``soak_random``
+   * - Boundary store at K=6144 (P=16, W=32) and K=1024 (P=16, W=64). 12 reads
+       and 13 writes per half at least four cycles apart, and every read
+       returns half h-2's vector, from the other bank for ``BA(0)`` and
+       ``B0``.
+     - None found
+     - None needed. The SISO checker asserts that no two store writes fall in
+       one cycle.
+     - ``uc1_throughput``, ``uc2_bitexact``, SISO unit testbench
+   * - Cycle budget at K=6144, P=16, W=32: gap 39 cycles, half 231 cycles
+       (limit 232), completions 2772 cycles apart at six iterations (limit
+       2900).
+     - None found
+     - None needed
+     - ``uc1_throughput`` (``make test``, ``make test-long``)
+   * - Metric bound with acquisition starts, including an acquisition of one
+       radix-4 step followed by the window's backward pass.
+     - None found
+     - None needed. The pair is one backward recursion from a stored vector,
+       all zero or the tail metrics, which the z3 start checks cover.
+     - ``make formal`` (metric bound), model bound sweep in ``make test``

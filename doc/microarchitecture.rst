@@ -122,12 +122,14 @@ SISO local stores
 
 Each SISO holds a window buffer (the a priori sums, channel LLRs and old hard
 bits of a radix-4 step, 40 bits at LLR_WIDTH=6) and an alpha stack (eight
-10-bit forward metrics), each ``W`` rows deep and double-buffered by window.
-Both sit behind ``htd_ram_1r1w`` with ``PREFER_MACRO`` set, so the macro build
-maps them to one-read one-write register files whenever they have 32 rows or
-more. The read and write behaviour is that of the flop array (registered read,
-old contents on a read of the address written in the same cycle), so the
-schedule does not change.
+10-bit forward metrics), each ``3*W/2`` rows deep, one bank of ``W/2`` rows for
+each of three windows in turn (see Backward acquisition below). Both sit behind
+``htd_ram_1r1w`` with ``PREFER_MACRO`` set, so the macro build maps them to
+one-read one-write register files whenever they have 32 rows or more. The read
+and write behaviour is that of the flop array (registered read, old contents on
+a read of the address written in the same cycle), so the schedule does not
+change. Beside them, the ``next`` and ``head`` buffers of the acquisition hold
+``ACQ_STEPS`` radix-4 steps each in flops.
 
 We moved them out of flops after the S=16 synthesis (``make synth``) showed
 that they held 61,440 of the design's 128,430 flops: 3,840 of the 5,546 flops
@@ -137,6 +139,9 @@ register file is 6.08 um by 16.8 um (102 um^2), while the 1,280 flops of a
 window buffer alone take 373 um^2 before their multiplexers. With the change
 the S=16 build had 603,366 cells and 66,103 flops instead of 929,001 and
 128,430, and 48 more macros, with positive setup slack at the slow corner.
+Those figures are from the stores of two windows, before the acquisition. The
+third bank moves the stores at W=32 from 32-row to 64-row register files, which
+the tiling prefers to two 32-row tiles per column.
 
 .. list-table::
    :header-rows: 1
@@ -146,16 +151,16 @@ the S=16 build had 603,366 cells and 66,103 flops instead of 929,001 and
      - Alpha stack
      - Macros per lane
    * - 16
-     - flops (16 rows)
-     - flops (16 rows)
+     - flops (24 rows)
+     - flops (24 rows)
      - 0
    * - 32
-     - one 32x46
-     - two 32x46
+     - one 64x64 (48 rows used)
+     - two 64x64 (48 rows used)
      - 3
    * - 64
-     - one 64x64
-     - two 64x64 (above 4,096 bits in every build)
+     - one 128x64 (96 rows used)
+     - two 128x64 (96 rows used, above 4,096 bits in every build)
      - 3
 
 At W=16 a store would fill less than half of the smallest register file, so it
@@ -199,22 +204,98 @@ order, odd halves code 2 in QPP order. In every half:
    The loader delivers the lane's parity pair of the half's code, and in half 0
    also the systematic pair. Both arrive ``READ_LATENCY`` (3) cycles after the
    issue.
-3. Each SISO runs the forward recursion over window ``w`` as its inputs arrive
-   and the backward recursion with the LLR computation over window ``w`` once
-   the window is complete, in descending step order.
+3. Each SISO runs the forward recursion over window ``w`` as its inputs arrive.
+   Once the first ``ACQ_STEPS`` radix-4 steps of window ``w+1`` have arrived,
+   the acquisition recursion runs over them in descending order, and the
+   backward recursion with the LLR computation then runs over window ``w`` in
+   descending step order, starting from the acquired metrics.
 4. Outputs ``{sys, ext, hard}`` of both positions go back through the write
    crossbar to the rows and banks they were read from. The routing is kept in
    a store indexed by the low bits of the step number, not recomputed.
 5. Every output also writes the hard bit into the job's hard-decision buffer.
    Natural halves feed the hard bits to the segment CRCs.
 
+Backward acquisition
+~~~~~~~~~~~~~~~~~~~~
+
+Every lane has a third radix-4 recursion, the acquisition, which produces the
+start vector of each window's backward pass (see Boundary metrics below for the
+values). It is a backward recursion with its own ACS and no soft output. Its
+inputs come from two small flop buffers of ``ACQ_STEPS`` entries in every lane,
+each entry holding the a priori sums and parity LLRs of one radix-4 step:
+
+- ``next`` takes the first ``ACQ_STEPS`` steps of every window as they arrive
+  and feeds the acquisition of the window before,
+- ``head`` takes the lane's first ``ACQ_STEPS`` steps and holds them for the
+  half. Lane ``p`` reads lane ``p+1``'s ``head`` for the acquisition of its
+  last window. Lane ``S-1`` has no neighbour and reads zeros, which it never
+  uses.
+
+The acquisitions of a lane are started by two events of the arriving step
+stream, which is the same for all lanes:
+
+- The step at offset ``n-1`` of window ``v >= 1`` arrives, where ``n`` is
+  ``ACQ_STEPS``, or ``n`` is the offset plus one when that step ends the half
+  first. This queues the acquisition of window ``v-1`` over ``n`` steps of
+  ``next``.
+- The half's last step arrives. This queues the acquisition of the lane's last
+  window over the neighbour's ``head``. The last lane of the block computes
+  it and discards it, because its last window starts from the tail metrics.
+
+Acquisitions run in the order they were queued, the first event before the
+second when both come in one cycle. Each takes one cycle for its branch costs,
+in which its state register is loaded with the start vector, and one cycle per
+step. An acquisition waits until the window of the acquisition before it has
+loaded its result into the backward recursion. Without that hold, a lane with
+three or more windows and a last window of one to three radix-4 steps (K=1056
+at S=16, W=32) would overwrite the result of its second-to-last window while
+that window still waits for the backward recursion. The hold costs no cycle,
+because the last window's backward pass must wait for the pass of the window
+before it anyway.
+
+The backward pass of a window starts when its acquisition has finished and the
+backward recursion is free. Its first step loads the acquired vector, or the
+tail metrics for the last window of lane ``P-1``.
+
+Timing at W=32. Let window ``w``'s top step arrive in cycle ``c``. Window
+``w+1``'s step 3 arrives in ``c+4``, its branch costs are registered in
+``c+5``, the four acquisition steps run in ``c+6`` to ``c+9``, and the backward
+pass of window ``w`` reads its top step in ``c+8`` and loads the acquired
+vector in ``c+10``. Without acquisition the pass would read in ``c+1``, so every
+backward pass, and with it the end of the half, moves by
+``2*ACQ_STEPS - 1 = 7`` cycles. The last window's acquisition runs from
+``head`` while the window before it is in its backward pass, so it adds
+nothing.
+
+The window buffer and the alpha stack hold three windows (``3*W/2`` rows),
+addressed by the window count modulo 3 and the step offset. The backward pass
+of window ``w`` ends ``2*ACQ_STEPS - 2`` cycles after window ``w+2`` has
+started to arrive, so with two banks window ``w+2``'s first steps would
+overwrite window ``w``'s last unread entries.
+
+Half and job switch
+~~~~~~~~~~~~~~~~~~~
+
 A half starts only after the previous half's last write has reached the
 extrinsic RAM, and after the early-stop decision for that half is known. The
 controller decides in the cycle the last write is reported and issues the next
 half, or the next job's first half, in the same cycle. The gap between the last
 issue of one half and the first issue of the next is then the last window's
-backward pass plus the read, SISO and write pipelines, which comes to 32
-cycles at W=32 in the ``uc1_throughput`` test.
+acquisition delay and backward pass plus the read, SISO and write pipelines.
+Without acquisition this came to 32 cycles at W=32. The acquisition adds
+``2*ACQ_STEPS - 1 = 7`` cycles, so the gap is 39 cycles and a half of K=6144
+at P=16 takes 192 + 39 = 231 cycles. Twelve halves then take 2772 cycles, and
+the SISO recursions hold a valid step in 192 + 16 + 7 = 215 of them (93%),
+because the forward recursion runs for the 192 issue cycles and the backward
+recursion for the last window's 16 steps after the acquisition delay of 7
+cycles. The acquisition recursion is not counted as busy.
+
+The write-back routing store holds ``4*W/2`` steps. Step ``t``'s routing is
+written one cycle after its issue and read at its write-back, at most
+``W + 2*ACQ_STEPS + 7`` cycles later for the bottom step of a window, while
+step ``t + 2*W`` overwrites it ``2*W`` cycles after the write. That leaves one
+cycle at W=16 and more at the longer windows. The perm_net checker asserts
+that every write-back finds its own step in the store.
 
 Numerics
 --------
@@ -291,33 +372,72 @@ Boundary metrics
    ``p > 0`` starts with lane ``p-1``'s final forward metrics (step ``M``) from
    the previous half of the same code, or all zero in halves 0 and 1. The
    forward recursion runs through all windows of a lane without restarting.
-   Window ``w`` covers steps ``w*W`` to ``min((w+1)*W, M) - 1``; the last window
-   is shorter when ``W`` does not divide ``M``. The backward recursion of window
-   ``w`` starts from:
+   Window ``w`` covers radix-4 steps ``w*W/2`` to ``min((w+1)*W/2, L) - 1``;
+   the last window is shorter when ``W`` does not divide ``M``.
 
-   - the tail metrics, for the last window of lane ``P-1``,
-   - all zero, in halves 0 and 1, otherwise
-   - the backward metrics at step ``(w+1)*W`` of the same lane computed in the
-     previous half of the same code, when ``w`` is not the lane's last window
-   - the backward metrics at step 0 of lane ``p+1`` computed in the previous
-     half of the same code, for the last window of lane ``p < P-1``.
+   The backward recursion of the last window of lane ``P-1`` starts from the
+   tail metrics. Every other window starts from the result of an acquisition,
+   a backward recursion with the same branch metrics and compares over ``n``
+   radix-4 steps that follow the window end, taken in descending order:
 
-   Every window end takes the previous half's values of the same code, whatever
-   ``M`` and ``W`` are. The step-0 row is therefore double-buffered by the
-   parity of ``h >> 1``.
+   - the first ``n = min(ACQ_STEPS, len(w+1))`` steps of window ``w+1`` of the
+     same lane, when ``w`` is not the lane's last window, where ``len`` counts
+     radix-4 steps,
+   - the first ``n = ACQ_STEPS`` steps of window 0 of lane ``p+1``, for the
+     last window of lane ``p < P-1``.
 
-   Every backward metric vector is normalized and limited before it is written
+   ``ACQ_STEPS`` is 4 (``ACQ_LEN`` = 8 trellis steps). Window 0 of every lane
+   has at least 8 radix-4 steps, so only a lane's last window can be
+   ``ACQ_STEPS`` steps or shorter. The acquisition starts at the end of its
+   range from:
+
+   - all zero, in halves 0 and 1, for every range that does not end at the end
+     of the block,
+   - the tail metrics, when the range ends at the end of the block (the last
+     window of lane ``P-1`` is ``ACQ_STEPS`` steps or shorter, in any half),
+   - otherwise the vector stored by the previous half of the same code at that
+     point: ``BA(p, w+1)`` when the range ends inside window ``w+1``,
+     ``B0(p+1)`` when it ends at the end of lane ``p``, and ``BA(p+1, 0)`` for
+     the last window of lane ``p < P-1``.
+
+   Each half stores, for every lane ``p``:
+
+   - ``BA(p, v)``, the backward metrics at radix-4 step ``v*W/2 + ACQ_STEPS``,
+     for every window ``v`` longer than ``ACQ_STEPS`` steps. They are taken
+     from the window's own backward pass once the steps at offsets
+     ``W/2 - 1`` down to ``ACQ_STEPS`` have been processed.
+   - ``B0(p)``, the backward metrics at step 0 of the lane, at the end of the
+     backward pass of window 0.
+
+   ``BA(p, 0)`` and ``B0(p)`` are read by lane ``p-1`` at the end of a half,
+   after lane ``p`` has rewritten them early in the same half, so both are
+   double-buffered by the parity of ``h >> 1``. ``BA(p, v)`` for ``v >= 1`` is
+   read by the acquisition of window ``v-1`` before window ``v``'s own backward
+   pass rewrites it.
+
+   Every stored backward vector is normalized and limited before it is written
    to the boundary metric store. With ``m`` the smallest metric of the vector,
    found by modular compare, state ``s`` is stored as
    ``min((beta(s) - m) mod 2^(LLR_WIDTH+4), 3*DELTA)``, so stored values lie in
-   ``0 .. 3*DELTA`` (282 by default). A backward recursion that starts from
-   stored values therefore sees a candidate spread of at most ``5*DELTA`` in its
-   first compare, also after a last window of two trellis steps
-   (``M mod W = 2``), whose end metrics the three-step argument does not
-   bound.
-   The outputs depend only on metric differences, so the normalization changes
-   no output, and the limit changes outputs only where a stored vector spreads
-   past ``3*DELTA``. Forward lane-end metrics and tail metrics are not limited.
+   ``0 .. 3*DELTA`` (282 by default). An acquisition followed by its window's
+   backward pass is one backward recursion from a stored vector, all zero or
+   the tail metrics, so its first and second compares are covered by the
+   start checks of the metric bound above, also when the acquisition has a
+   single step. The outputs depend only on metric differences, so the
+   normalization changes no output, and the limit changes outputs only where a
+   stored vector spreads past ``3*DELTA``. Forward lane-end metrics and tail
+   metrics are not limited.
+
+   Without the acquisition, each window started directly from the vector the
+   previous half stored at its end, which lags the current a priori values by
+   one iteration. The coding loss against floating-point Max-Log-MAP was then
+   0.15 to 0.19 dB at FER 1e-2. ``doc/verification.rst`` gives the loss with
+   ``ACQ_LEN`` of 8 and 16 trellis steps. We build 8, which meets the limit
+   at both sizes with margin and adds 7 cycles per half. With 16 the plain
+   schedule above adds 15 cycles per half (239 against the 232 that
+   192 cycles plus 40 of overhead allow), and at W=16 an acquisition would
+   cover a whole window, so no ``BA`` vector would exist and the ``next``
+   buffer would be rewritten before it is read.
 
 Tail metrics
    The tail unit runs three radix-2 backward steps from

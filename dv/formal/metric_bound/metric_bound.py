@@ -221,7 +221,8 @@ def checks(llr_width):
                         f"{direction} compare {compare} from all zero within 5*DELTA")
             window_check(query, limits, start_zero(query), compare, backward, spread_bound)
 
-            # Lane boundary alpha of the previous half, or a stored backward vector.
+            # Lane boundary alpha of the previous half, or a stored backward vector that starts an
+            # acquisition.
             query = new(f"{direction}_stored_c{compare}",
                         f"{direction} compare {compare} from a vector within 3*DELTA, within 5*DELTA")
             window_check(query, limits, start_spread(query, 3 * delta), compare, backward,
