@@ -384,6 +384,14 @@ Where requests meet
   zero after the clear, so that event is not counted.
 - A packet beat and an abort of the same job in one cycle: the beat is part of
   the loading job, which then completes ABORTED.
+- A ``sop`` beat accepted in cycle N inside the packet of a loading job, and an
+  abort of that job: the cut is the job's input error and happens in cycle
+  N + 1. An abort write whose access cycle is N + 1 meets that input error,
+  which wins. The job completes INPUT_ERROR, and the abort acts on the oldest
+  other open job with the tag or sets ``STATUS.ABORT_NO_MATCH``. An abort write
+  whose access cycle is N or earlier completes the job ABORTED. Neither case
+  sets ``STATUS.UNKNOWN_PACKET``, and in both the ``sop`` beat is not consumed
+  by the cut job but starts a new placement after its completion.
 - A reservation and the end of the reservation of another tag in one cycle:
   both take effect.
 - A reservation and the end of the reservation of the same tag in one cycle:
