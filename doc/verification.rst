@@ -230,6 +230,13 @@ Abort and reset
    * - ``abort_at_input_error``
      - Abort around the cycle in which the loader fails its job, ABORTED or
        INPUT_ERROR with ``ABORT_NO_MATCH``
+   * - ``abort_at_sop_cut``
+     - Abort written from three cycles before to three cycles after the
+       ``sop`` beat that cuts a loading packet, with and without a later job
+       of the same tag. The job completes ABORTED up to the cycle of the
+       beat. From the next cycle on it completes INPUT_ERROR, and the abort
+       sets ``ABORT_NO_MATCH`` or aborts the later job, whose stale packet is
+       dropped with ``UNKNOWN_PACKET``. The new packet loads its job.
    * - ``tag_reuse_after_abort``
      - Tag reservation after a queued abort, cleared both ways
    * - ``tag_reuse_two_aborts``
@@ -406,15 +413,16 @@ CI and are marked (long).
      - Completion spacing at most 2900 cycles and SISO busy ratio at least
        0.85 in the default build.
    * - Abort
-     - Abort (interface)
+     - Abort, Where requests meet (interface)
      - ``abort_queued``, ``abort_loading``, ``abort_loading_stream``,
        ``abort_loaded``, ``abort_decoding``, ``abort_half_boundary``,
-       ``abort_output``, ``abort_no_match``
+       ``abort_output``, ``abort_no_match``, ``abort_at_sop_cut``
      - ABORTED in order with the halves completed, CRC fail and stop reason
        0, and no output. The rest of a loading packet is dropped, also when
        beats stream in the cycle of the abort. An abort after the last-half
-       decision or of an unknown tag sets ``ABORT_NO_MATCH``. Later jobs
-       decode exactly.
+       decision or of an unknown tag sets ``ABORT_NO_MATCH``. An abort near
+       the ``sop`` beat that cuts a loading packet gives ABORTED up to the
+       cycle of the beat and INPUT_ERROR after it. Later jobs decode exactly.
    * - Tags and tag reservation
      - Job flow, Descriptor validation, Where requests meet (interface)
      - ``tag_reuse_after_abort``, ``tag_reuse_two_aborts``, ``tag_duplicate``,
@@ -472,10 +480,9 @@ Some behaviour has no top-level test that checks it:
   specification are forced in the registers unit testbench
   (``dv/units/regs``). At the top level the tests reach the CRC and agreement
   stop after one half, a beat with an abort in one cycle, and an abort in the
-  cycle of a last-half decision or of an input error
-  (``abort_at_decision``, ``abort_at_input_error``).
-- An abort of a loading job in the cycle in which a ``sop`` beat cuts its
-  packet is not reached.
+  cycle of a last-half decision, of an input error or of the cut of a packet
+  by a ``sop`` beat (``abort_at_decision``, ``abort_at_input_error``,
+  ``abort_at_sop_cut``).
 - The own-input invariant is checked at the top level in half 0 only, where
   the a priori sum does not saturate.
 - The fixed-point loss against floating-point Max-Log-MAP is measured on the
@@ -674,7 +681,8 @@ Results
 
 The figures below were measured by ``make -C dv/coverage coverage`` in the
 default build (S=16, W=32, LLR_WIDTH=6) over the 67 tests of
-``dv/tb/tests.txt``. Files not listed are at 100 % line and branch coverage.
+``dv/tb/tests.txt`` other than ``abort_at_sop_cut``, which the measurement
+does not include. Files not listed are at 100 % line and branch coverage.
 
 .. list-table::
    :header-rows: 1
@@ -716,7 +724,7 @@ current timing never takes, or an arm that the tool does not count.
    * - ``htd_llr_place.sv`` 167 to 168
      - Abort of a loading job while a ``sop`` beat that cuts its packet is at
        the head of the input buffer
-     - Not reached, and the outcome is not specified
+     - Not reached by the measured tests. ``abort_at_sop_cut`` reaches it.
    * - ``htd_iter_ctrl.sv`` 232
      - ``ext_ctrl_half_done`` while the CRC result of a natural half is still
        pending

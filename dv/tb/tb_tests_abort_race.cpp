@@ -1,3 +1,4 @@
+#include <set>
 #include <string>
 #include <vector>
 
@@ -279,6 +280,150 @@ HTD_TEST(abort_at_input_error, 200000) {
   env.finish();
   env.check(aborted > 0 && failed > 0, "the sweep did not cross the input error");
   for (const auto& line : faults) env.error("abort neither acted nor reported, " + line);
+}
+
+
+// ABORT AT A SOP CUT
+
+namespace {
+
+constexpr int kCutBeats = 40;  // beats of the cut packet ahead of the sop beat
+constexpr int kTriggerBeats = kCutBeats - 5;
+constexpr int kFirstOffset = -3;
+constexpr int kLastOffset = 3;
+
+struct SopCutPoint {
+  uint64_t sop_cycle = 0;    // the sop beat that cuts the packet is accepted
+  uint64_t abort_cycle = 0;  // access cycle of the ABORT write
+  uint64_t abort_beats = 0;  // beats accepted up to the abort, that cycle included
+  long offset() const { return long(abort_cycle) - long(sop_cycle); }
+};
+
+// The cut job's packet stops after kCutBeats beats and the next job's packet follows without a
+// gap, so its sop beat cuts the packet. The ABORT write is posted `delay` cycles after beat
+// kTriggerBeats is taken. Beats stream at one per cycle and the write reaches its access cycle
+// three cycles after it is posted, so delays 0 to 6 put it from three cycles before to three
+// cycles after the sop beat.
+SopCutPoint abort_at_cut(Env& env, const JobPtr& cut, const std::vector<JobPtr>& later,
+                         int delay) {
+  SopCutPoint point;
+  LlrPacket packet = env.build_packet(*cut, true);
+  packet.resize(kCutBeats);
+  const uint64_t start = env.beats_accepted();
+  int countdown = -1;
+  bool posted = false;
+  bool done = false;
+  env.set_hook([&] {
+    const uint64_t taken = env.beats_accepted() - start;
+    if (point.sop_cycle == 0 && taken == uint64_t(kCutBeats + 1)) point.sop_cycle = env.cycle();
+    if (posted) return;
+    if (countdown < 0) {
+      if (taken < uint64_t(kTriggerBeats)) return;
+      countdown = delay;
+    }
+    if (countdown > 0) {
+      --countdown;
+      return;
+    }
+    posted = true;
+    env.apb_post(true, REG_ABORT, uint32_t(cut->desc.tag), 0xF,
+                 [&](const Env::ApbResult& r) {
+                   done = true;
+                   point.abort_cycle = r.cycle;
+                   point.abort_beats = env.beats_accepted() - start;
+                   if (r.error) env.error("ABORT write returned pslverr");
+                 });
+  });
+  env.send_beats(packet);
+  for (const auto& job : later) env.send_packet(job);
+  env.run_until([&] { return done && point.sop_cycle != 0; }, 20000,
+                "the abort write and the sop beat");
+  env.set_hook(nullptr);
+  return point;
+}
+
+}  // namespace
+
+// A sop beat cuts the packet of a loading job while an abort of that job is written from three
+// cycles before to three cycles after the beat. The cut falls in the cycle after the beat, so the
+// job completes ABORTED up to the cycle of the beat and INPUT_ERROR from the next one on. Alone,
+// the abort then sets ABORT_NO_MATCH. With a later queued job of the same tag, the abort takes
+// that job instead, and its packet is dropped as stale. The new packet loads its own job.
+HTD_TEST(abort_at_sop_cut, 300000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+  env.set_input_gaps(0.0);
+  std::vector<std::string> faults;
+  int tag = 20;
+  for (int twin_run = 0; twin_run < 2; ++twin_run) {
+    const bool with_twin = twin_run == 1;
+    std::set<long> offsets;
+    for (int delay = 0; delay <= kLastOffset - kFirstOffset; ++delay) {
+      Descriptor desc = make_desc(env, 1024, tag);
+      desc.iter_m1 = 0;
+      JobPtr cut = awgn_job(env, desc, 1.0);
+      cut->may_decode = false;
+      JobPtr next = small_job(env, tag + 1);
+      JobPtr twin = with_twin ? small_job(env, tag) : nullptr;
+      JobPtr after = small_job(env, tag + 2);
+      std::vector<JobPtr> later = {next};
+      if (twin) later.push_back(twin);
+      later.push_back(after);
+      env.push(cut);
+      for (const auto& job : later) env.push(job);
+      const SopCutPoint point = abort_at_cut(env, cut, later, delay);
+      const long offset = point.offset();
+      offsets.insert(offset);
+
+      // the twin's packet comes after the new one, so the twin is still queued at the abort
+      const int next_beats = 3 * ceil_div(next->desc.k, kLlrsPerBeat) + 1;
+      if (twin && point.abort_beats > uint64_t(kCutBeats + next_beats)) {
+        env.error("tag " + std::to_string(tag) + ": the twin's packet started before the abort");
+      }
+
+      const bool cut_wins = offset >= 1;
+      if (cut_wins) {
+        expect_input_error(cut);
+        if (twin) expect_abort(twin, false);
+      } else {
+        expect_abort(cut, false);
+      }
+      const uint32_t sticky_expected =
+          cut_wins ? (twin ? STATUS_UNKNOWN_PACKET : STATUS_ABORT_NO_MATCH) : 0;
+      env.set_polling(true);
+      env.drain();
+      env.set_polling(false);
+      const uint32_t sticky = env.apb_read_expect(REG_STATUS) & 0xF;
+      env.apb_write_expect(REG_STATUS, sticky, false);
+
+      const std::string where =
+          "tag " + std::to_string(tag) + (twin ? " with a twin" : "") + ", sop beat in cycle " +
+          std::to_string(point.sop_cycle) + ", abort access " + std::to_string(offset) +
+          " cycles after it: ";
+      std::string outcome = std::string(status_name(cut->completion.status)) + ", STATUS " +
+                            hex(sticky);
+      if (twin) outcome += ", twin " + std::string(status_name(twin->completion.status));
+      env.note(where + outcome);
+      if (sticky != sticky_expected) {
+        faults.push_back(where + outcome + ", expected STATUS " + hex(sticky_expected));
+      }
+      tag += 3;
+    }
+
+    // the sweep must hold the cycle of the beat and the cut cycle after it
+    for (long offset = kFirstOffset; offset <= kLastOffset; ++offset) {
+      if (!offsets.count(offset)) {
+        env.error(std::string(with_twin ? "with" : "without") +
+                  " a twin, no abort landed " + std::to_string(offset) +
+                  " cycles after the sop beat");
+      }
+    }
+  }
+  env.set_polling(true);
+  good_jobs(env, 2, tag);
+  env.finish();
+  for (const auto& line : faults) env.error("sticky bits after an abort at a sop cut, " + line);
 }
 
 }  // namespace tb
