@@ -245,9 +245,6 @@ on the blocks without a report. What happened to the others:
   before the loader reached the aborted job, the reservation starts after it
   and lasts until a later job's packet loads, and pushes with that tag are
   rejected meanwhile. This follows the interface specification.
-- The interface specification does not say whether a loading job aborted in
-  the cycle in which a `sop` beat cuts its packet completes ABORTED or
-  INPUT_ERROR, and no test reaches that cycle.
 
 ## Release status
 
