@@ -104,9 +104,11 @@ Decoding
    * - ``smoke``
      - One K=40 and one K=6144 job
    * - ``uc1_throughput``
-     - Twelve K=6144 jobs back to back, completion spacing at most 2900 cycles
-       and SISO busy ratio at least 0.85 in the default build, the ratio taken
-       from the testbench's lower bound of the busy count
+     - Twelve K=6144 jobs back to back. In the default build the completion
+       spacing is at most 2900 cycles, the SISO busy ratio at least 0.85, the
+       period from one half start to the next at most 232 cycles and the gap
+       between halves at most 39 cycles. The ratio is taken from the
+       testbench's lower bound of the busy count.
    * - ``uc2_bitexact``
      - K=1024 and K=6144 around the waterfall with early stop on and off
    * - ``inv_own_input``
@@ -132,6 +134,15 @@ Decoding
        ``dv/tests/cases``, a block whose segments end in a window of one
        radix-4 step, six iterations with early stop off. The model must reach
        the boundary and backward spreads that the case records.
+   * - ``acq_short_windows``
+     - Every K of the build whose segments end in a window of one to four
+       radix-4 steps (``M mod W`` of 2 to 8), with noisy input and three or
+       four iterations at the limit
+   * - ``acq_p_sweep``
+     - One stream of 24 jobs in which P changes between every two
+       neighbours, first the smallest and largest K of every P, K=40 and K=48
+       at P=1, and one window per lane, then random sizes. Back-to-back
+       neighbours must change P in both directions.
    * - ``corner_noiseless_6iter``
      - Six iterations on noiseless input
    * - ``pair_long_short``
@@ -230,6 +241,11 @@ Abort and reset
    * - ``abort_at_input_error``
      - Abort around the cycle in which the loader fails its job, ABORTED or
        INPUT_ERROR with ``ABORT_NO_MATCH``
+   * - ``acq_abort_flush``
+     - Aborts in every cycle of half 2 and around the end of half 3 of a job
+       whose lanes hold two full windows and a last window of one to three
+       radix-4 steps (K=1056 in the default build). Each victim is followed
+       by a job of the same K and a random job, which decode exactly.
    * - ``tag_reuse_after_abort``
      - Tag reservation after a queued abort, cleared both ways
    * - ``tag_reuse_two_aborts``
@@ -308,10 +324,12 @@ CI and are marked (long).
        the pairs of the LTE table. ``ctrl_job_cfg`` carries K, f1 and f2.
    * - Run-time parallelism P
      - Parallelism and memory layout (microarchitecture)
-     - ``corner_k40_p1``, ``corner_p_change``, ``mixed_all_sizes``
+     - ``corner_k40_p1``, ``corner_p_change``, ``acq_p_sweep``,
+       ``mixed_all_sizes``
      - P and the segment length of every job equal the model's choice. K=40
        and K=48 run with P=1, and ``mixed_all_sizes`` reaches every P of the
-       build.
+       build. Jobs that follow each other without a gap change P in both
+       directions.
    * - Radix-4 Max-Log-MAP with windows, boundary metrics, saturation and
        0.75 scaling
      - Numerics, Half-iteration schedule (microarchitecture)
@@ -319,6 +337,16 @@ CI and are marked (long).
        and ``bound_two_step_window``
      - Every write-back of every half matches the model in extrinsic, hard bit
        and systematic LLR, and each position is written once per half.
+   * - Backward acquisition before every window's backward pass
+     - Numerics, Half-iteration schedule (microarchitecture)
+     - ``acq_short_windows``, ``acq_p_sweep``, ``acq_abort_flush``,
+       ``corner_k544``, ``corner_k40_p1``, ``bound_two_step_window``
+     - Every half matches the model, also for every K of the build whose
+       last window holds at most four radix-4 steps, for P=1, one window per
+       lane and idle lanes, across changes of P, and in the jobs that follow
+       an abort in any cycle of a half. These jobs run at the iteration limit,
+       so halves 2 on start their acquisitions from stored vectors, and a
+       vector stored by another job or after a flush shows as a mismatch.
    * - Scaling off
      - Registers (interface), Numerics (microarchitecture)
      - ``inv_llr_doubling``, ``mixed_random``
@@ -399,22 +427,23 @@ CI and are marked (long).
      - Half-iteration schedule (microarchitecture)
      - ``stop_no_bubble``, ``uc1_throughput``
      - The gap between jobs is at most the gap between halves plus 8 cycles,
-       and the gap between halves is at most 32 cycles.
+       and the gap between halves is at most 39 cycles at W=32.
    * - Sustained throughput
      - Half-iteration schedule (microarchitecture)
      - ``uc1_throughput`` (12 blocks, 200 in long)
-     - Completion spacing at most 2900 cycles and SISO busy ratio at least
+     - Completion spacing at most 2900 cycles, half period at most 232
+       cycles (192 issue cycles and 40 more) and SISO busy ratio at least
        0.85 in the default build.
    * - Abort
      - Abort (interface)
      - ``abort_queued``, ``abort_loading``, ``abort_loading_stream``,
        ``abort_loaded``, ``abort_decoding``, ``abort_half_boundary``,
-       ``abort_output``, ``abort_no_match``
+       ``abort_output``, ``abort_no_match``, ``acq_abort_flush``
      - ABORTED in order with the halves completed, CRC fail and stop reason
        0, and no output. The rest of a loading packet is dropped, also when
        beats stream in the cycle of the abort. An abort after the last-half
        decision or of an unknown tag sets ``ABORT_NO_MATCH``. Later jobs
-       decode exactly.
+       decode exactly, also after an abort in any cycle of a half.
    * - Tags and tag reservation
      - Job flow, Descriptor validation, Where requests meet (interface)
      - ``tag_reuse_after_abort``, ``tag_reuse_two_aborts``, ``tag_duplicate``,
@@ -480,6 +509,12 @@ Some behaviour has no top-level test that checks it:
   the a priori sum does not saturate.
 - The fixed-point loss against floating-point Max-Log-MAP is measured on the
   model by ``make perf``, not on the RTL.
+- The acquisitions are not observed at the top level, only their effect on
+  the extrinsics. ``acq_abort_flush`` writes its aborts in consecutive
+  cycles, so that some abort meets every acquisition of the half, also one of
+  a single step, whatever the pipeline delays are.
+- At W=16 no K runs one window per lane, because ``M`` is at least 32, so
+  ``acq_p_sweep`` reaches that case at W=32 and W=64 only.
 - CI runs the full top-level list at the default build only, and the subset
   of ``dv/tb/tests_params.txt`` at (4, 16, 5) and (8, 64, 8). The full list
   was run outside CI at the eight further builds of the README with

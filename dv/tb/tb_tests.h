@@ -27,6 +27,9 @@ struct TestRegistration {
   static ::tb::TestRegistration registration_##name(#name, watchdog, test_##name); \
   static void test_##name(::tb::Env& env)
 
+// Length of the backward acquisition in trellis steps
+constexpr int kAcqLen = 8;
+
 // COMMON STEPS
 void begin(Env& env);
 Descriptor make_desc(Env& env, int k, int tag);

@@ -1,3 +1,5 @@
+#include <algorithm>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -61,6 +63,12 @@ struct TimedAbort {
     if (job->halves.size() <= size_t(half) || !job->halves[half].complete) return -1000;
     return long(cycle) - long(job->halves[half].last_write_cycle);
   }
+
+  // Cycles from the start of the half to the access phase of the abort write
+  long start_offset() const {
+    if (job->halves.size() <= size_t(half)) return -1000;
+    return long(cycle) - long(job->halves[half].start_cycle);
+  }
 };
 
 // K=40 at the limit of one iteration, so the decision follows the last write-back of half 1.
@@ -77,6 +85,17 @@ TimedAbort timed_abort(const JobPtr& job, int lead, int delay) {
   abort.job = job;
   abort.half = 2 * (job->desc.iter_m1 + 1) - 1;
   abort.lead = lead;
+  abort.delay = delay;
+  abort.tag = job->desc.tag;
+  return abort;
+}
+
+// Posts the abort `delay` cycles after the monitor sees the half start.
+TimedAbort start_abort(const JobPtr& job, int half, int delay) {
+  TimedAbort abort;
+  abort.job = job;
+  abort.half = half;
+  abort.lead = lane_steps(job->desc.k);
   abort.delay = delay;
   abort.tag = job->desc.tag;
   return abort;
@@ -279,6 +298,115 @@ HTD_TEST(abort_at_input_error, 200000) {
   env.finish();
   env.check(aborted > 0 && failed > 0, "the sweep did not cross the input error");
   for (const auto& line : faults) env.error("abort neither acted nor reported, " + line);
+}
+
+// ABORT WHILE AN ACQUISITION RUNS
+
+// Lanes hold two full windows and a last window of one to three radix-4 steps (K=1056 at S=16,
+// W=32). Counted from the first issue of a half, window 0's acquisition runs in cycles W/2 + 7
+// to W/2 + 11 (branch costs, then four steps). The acquisitions of window 1, over the short last
+// window, and of the last window, over lane p+1's first steps, are both queued as the half's last
+// step arrives in cycle L + 2. The first runs from L + 3, and the second waits until window 1's
+// backward pass has taken its result, near the end of the half. Aborts in every cycle of half 2,
+// whose acquisitions start from stored vectors, therefore meet each of them, also one of a single
+// step, wherever the half start and the abort latency place it. Aborts in every cycle around the
+// last write-back of half 3 follow. Each victim is followed by a job of the same K at the
+// iteration limit, whose half 2 reads the vectors that its halves 0 and 1 stored, and by a
+// random job.
+HTD_TEST(acq_abort_flush, 600000) {
+  begin(env);
+  int k = 0;
+  for (int size : htd_model::legal_k_values()) {
+    const int lanes = htd_model::select_p(size, kNumSiso);
+    const int rest = size / lanes % kWindowLen;
+    if (lanes == kNumSiso && size / lanes > 2 * kWindowLen && rest >= 2 && rest < kAcqLen) {
+      k = size;
+      break;
+    }
+  }
+  if (k == 0) throw TestFailure("no K with three windows and a short last window per lane");
+  int tag = 0;
+  auto follower = [&env, k, &tag] {
+    Descriptor desc = make_desc(env, k, tag++);
+    desc.iter_m1 = 2;
+    return awgn_job(env, desc, 0.8);
+  };
+
+  // Half timing of this K
+  JobPtr reference = follower();
+  env.submit(reference);
+  env.drain();
+  if (reference->halves.size() < 4 || !reference->halves[3].complete) {
+    throw TestFailure("reference job ran " + std::to_string(reference->halves.size()) + " halves");
+  }
+  const int period = int(reference->halves[3].start_cycle - reference->halves[2].start_cycle);
+  const int last_write =
+      int(reference->halves[3].last_write_cycle - reference->halves[3].start_cycle);
+
+  struct Point {
+    int half;
+    int delay;
+  };
+  std::vector<Point> points;
+  for (int delay = 0; delay < period; ++delay) points.push_back({2, delay});
+  for (int delay = last_write - 8; delay <= last_write + 2; ++delay) points.push_back({3, delay});
+
+  // Access offsets from the half start by half and outcome (aborted within the half, or after it
+  // completed)
+  std::vector<long> offsets[2][2];
+  for (const Point& point : points) {
+    env.drain();
+    env.set_polling(false);
+    Descriptor desc = make_desc(env, k, tag++);
+    desc.iter_m1 = 3;
+    JobPtr victim = awgn_job(env, desc, 0.5);
+    expect_abort(victim, true);
+    victim->abort_sent = true;
+    TimedAbort abort = start_abort(victim, point.half, point.delay);
+    abort.install(env);
+    env.submit(victim);
+    env.submit(follower());
+    good_jobs(env, 1, tag++);
+    env.run_until([&] { return abort.done; }, 50000, "the abort write");
+    env.set_hook(nullptr);
+    env.set_polling(true);
+    env.drain();
+
+    const bool completed = victim->halves_done > point.half;
+    offsets[point.half - 2][completed].push_back(abort.start_offset());
+  }
+  env.finish();
+
+  std::ostringstream text;
+  text << "K " << k << ", half period " << period << ", last write-back " << last_write;
+  for (int i = 0; i < 2; ++i) {
+    for (int completed = 0; completed < 2; ++completed) {
+      std::vector<long>& list = offsets[i][completed];
+      std::sort(list.begin(), list.end());
+      text << (completed ? ", completed " : "; half " + std::to_string(i + 2) + " aborted ");
+      if (list.empty()) {
+        text << "never";
+      } else {
+        text << "at " << list.size() << " offsets from " << list.front() << " to " << list.back();
+      }
+    }
+  }
+  env.note(text.str());
+
+  // The access phases must step through half 2 cycle by cycle and cross the end of both halves
+  std::vector<long> start_offsets = offsets[0][0];
+  start_offsets.insert(start_offsets.end(), offsets[0][1].begin(), offsets[0][1].end());
+  std::sort(start_offsets.begin(), start_offsets.end());
+  bool dense = !start_offsets.empty() && start_offsets.front() >= 0 &&
+               start_offsets.front() <= 3 && start_offsets.back() >= period - 1;
+  for (size_t i = 1; dense && i < start_offsets.size(); ++i) {
+    dense = start_offsets[i] - start_offsets[i - 1] <= 1;
+  }
+  env.check(dense, "abort writes did not step through half 2 cycle by cycle");
+  for (int i = 0; i < 2; ++i) {
+    env.check(!offsets[i][0].empty() && !offsets[i][1].empty(),
+              "the aborts did not cross the end of half " + std::to_string(i + 2));
+  }
 }
 
 }  // namespace tb

@@ -9,6 +9,9 @@
 namespace tb {
 namespace {
 
+// Gap between halves at W=32, from "Half-iteration schedule" (microarchitecture)
+constexpr uint64_t kHalfGapCycles = 39;
+
 bool all_zero(const std::vector<uint8_t>& bits) {
   return std::all_of(bits.begin(), bits.end(), [](uint8_t bit) { return bit == 0; });
 }
@@ -124,26 +127,31 @@ HTD_TEST(uc1_throughput, 100000) {
   const BusyFigure& figure = env.last_busy_figure();
   const double ratio = figure.valid ? double(figure.lower) / double(figure.cycles()) : 0.0;
 
-  // Half gap: half starts minus the L issue cycles, across halves and jobs alike.
+  // Half period from start to start, and the gap left after the L issue cycles, across halves
+  // and jobs alike
   const auto& starts = env.half_start_cycles();
   const uint64_t issue_cycles = 6144 / kNumSiso / 2;
-  uint64_t largest_gap = 0;
+  uint64_t largest_period = 0;
   for (size_t i = 12 * window_start; i + 1 < starts.size() && i + 1 < 12 * window_end; ++i) {
-    largest_gap = std::max(largest_gap, starts[i + 1] - starts[i] - issue_cycles);
+    largest_period = std::max(largest_period, starts[i + 1] - starts[i]);
   }
+  const uint64_t largest_gap = largest_period > issue_cycles ? largest_period - issue_cycles : 0;
   std::ostringstream text;
   text << "completion spacing max " << largest << " mean " << mean << " cycles over " << count
        << " blocks, SISO busy " << busy << "/" << cycles << " read, testbench at least "
-       << figure.lower << "/" << figure.cycles() << " = " << ratio
-       << ", largest half gap " << largest_gap << " cycles";
+       << figure.lower << "/" << figure.cycles() << " = " << ratio << ", largest half period "
+       << largest_period << " cycles, gap " << largest_gap << " cycles";
   env.note(text.str());
   env.check(read_done && figure.valid, "statistics were not read");
   env.check(cycles > 0 && busy <= cycles, "SISO busy count above the cycle count");
   if (kNumSiso == 16 && kWindowLen == 32) {
     env.check(largest <= 2900, "completion spacing " + std::to_string(largest) + " above 2900");
     env.check(ratio >= 0.85, "SISO busy ratio below 0.85");
-    env.check(largest_gap > 0 && largest_gap <= 32,
-              "half gap " + std::to_string(largest_gap) + " outside 1 to 32 cycles");
+    env.check(largest_period <= 232,
+              "half period " + std::to_string(largest_period) + " above 232 cycles");
+    env.check(largest_gap > 0 && largest_gap <= kHalfGapCycles,
+              "half gap " + std::to_string(largest_gap) + " outside 1 to " +
+                  std::to_string(kHalfGapCycles) + " cycles");
   } else {
     env.note("spacing and busy limits apply to the default build only");
   }
@@ -461,6 +469,139 @@ HTD_TEST(corner_k544, 200000) {
   }
   submit_stream(env, jobs);
   env.finish();
+}
+
+namespace {
+
+int segment_len(int k) { return k / htd_model::select_p(k, kNumSiso); }
+
+uint64_t stream_cycles(const std::vector<JobPtr>& jobs) {
+  uint64_t cycles = 0;
+  for (const auto& job : jobs) cycles += job_cycles(job->desc);
+  return cycles;
+}
+
+// Noisy job at the iteration limit, 3 or 4 iterations, so that halves 2 on start their
+// acquisitions from stored vectors
+JobPtr limit_job(Env& env, int k, int tag) {
+  Descriptor desc = make_desc(env, k, tag);
+  desc.iter_m1 = env.random_int(2, 3);
+  return awgn_job(env, desc, 0.8);
+}
+
+void check_all_halves(Env& env, const std::vector<JobPtr>& jobs) {
+  for (const auto& job : jobs) {
+    env.check(job->completion.halves == 2 * (job->desc.iter_m1 + 1),
+              "K " + std::to_string(job->desc.k) + ": " + job->completion.str());
+  }
+}
+
+}  // namespace
+
+// Every K whose lanes end in a window of at most kAcqLen trellis steps, so the window before it
+// acquires over fewer steps than usual, or over the whole last window from the lane end.
+HTD_TEST(acq_short_windows, 400000) {
+  begin(env);
+  std::vector<JobPtr> jobs;
+  int per_rest[kAcqLen / 2] = {};
+  for (int k : htd_model::legal_k_values()) {
+    const int rest = segment_len(k) % kWindowLen;
+    if (rest < 2 || rest > kAcqLen) continue;
+    ++per_rest[rest / 2 - 1];
+    jobs.push_back(limit_job(env, k, int(jobs.size())));
+  }
+  if (per_rest[0] == 0) throw TestFailure("no K with a one-step last window in this build");
+  env.set_watchdog(stream_cycles(jobs) + 20000);
+  submit_stream(env, jobs);
+  env.finish();
+
+  std::ostringstream text;
+  text << jobs.size() << " sizes, with last windows of 1 to " << kAcqLen / 2
+       << " radix-4 steps:";
+  for (int i = 0; i < kAcqLen / 2; ++i) text << (i ? ", " : " ") << per_rest[i];
+  env.note(text.str());
+  check_all_halves(env, jobs);
+}
+
+// P steps down and up between consecutive jobs, through P=1, one window per lane and idle lanes,
+// and then between random sizes.
+HTD_TEST(acq_p_sweep, 400000) {
+  begin(env);
+  env.set_output_ready(1.0);
+  env.set_input_gaps(0.0);
+
+  // Smallest and largest K of every P
+  std::vector<int> lanes;
+  for (int p = 1; p <= kNumSiso; p *= 2) lanes.push_back(p);
+  std::vector<int> smallest(lanes.size(), 0);
+  std::vector<int> largest(lanes.size(), 0);
+  for (int k : htd_model::legal_k_values()) {
+    const int p = htd_model::select_p(k, kNumSiso);
+    const size_t index = std::find(lanes.begin(), lanes.end(), p) - lanes.begin();
+    if (smallest[index] == 0) smallest[index] = k;
+    largest[index] = k;
+  }
+
+  // Highest and lowest P in turn, first with the smallest K of each, then from the lowest P with
+  // the largest, so that no two neighbours share a P
+  std::vector<size_t> order;
+  for (int low = 0, high = int(lanes.size()) - 1; low <= high;) {
+    order.push_back(size_t(high--));
+    if (low <= high) order.push_back(size_t(low++));
+  }
+  std::vector<int> sizes;
+  for (size_t index : order) sizes.push_back(smallest[index]);
+  for (int low = 0, high = int(lanes.size()) - 1; low <= high;) {
+    sizes.push_back(largest[size_t(low++)]);
+    if (low <= high) sizes.push_back(largest[size_t(high--)]);
+  }
+  sizes.push_back(48);
+  const int full_window = kNumSiso * kWindowLen;
+  if (full_window != smallest.back() && segment_len(full_window) == kWindowLen) {
+    sizes.push_back(full_window);
+  }
+
+  // Random sizes, each with another P than the one before
+  const std::vector<int> legal = htd_model::legal_k_values();
+  while (sizes.size() < 24) {
+    const int k = legal[size_t(env.random_int(0, int(legal.size()) - 1))];
+    const int p = htd_model::select_p(k, kNumSiso);
+    if (p != htd_model::select_p(sizes.back(), kNumSiso)) sizes.push_back(k);
+  }
+
+  std::vector<JobPtr> jobs;
+  for (int k : sizes) jobs.push_back(limit_job(env, k, int(jobs.size())));
+  env.set_watchdog(stream_cycles(jobs) + 20000);
+  submit_stream(env, jobs);
+  env.finish();
+
+  // Neighbours whose input was in before the earlier job's last write-back ran back to back
+  std::ostringstream text;
+  int one_window = 0;
+  int up = 0;
+  int down = 0;
+  for (size_t i = 0; i < jobs.size(); ++i) {
+    const JobData& job = *jobs[i];
+    const int p = htd_model::select_p(job.desc.k, kNumSiso);
+    text << (i ? ", " : "P and K: ") << p << "/" << job.desc.k;
+    if (segment_len(job.desc.k) <= kWindowLen) ++one_window;
+    if (i == 0 || job.halves.empty() || jobs[i - 1]->halves.empty()) continue;
+    const JobData& previous = *jobs[i - 1];
+    if (job.packet_accepted_cycle >= previous.halves.back().last_write_cycle) continue;
+    const int previous_p = htd_model::select_p(previous.desc.k, kNumSiso);
+    up += int(p > previous_p);
+    down += int(p < previous_p);
+  }
+  text << "; back to back, P up " << up << " and down " << down << "; one window per lane "
+       << one_window;
+  env.note(text.str());
+  check_all_halves(env, jobs);
+  env.check(up > 0 && down > 0, "no change of P in both directions between back-to-back jobs");
+  if (kWindowLen < 32) {
+    env.note("no K runs one window per lane at W=" + std::to_string(kWindowLen));
+  } else {
+    env.check(one_window > 0, "no job with one window per lane");
+  }
 }
 
 namespace {
