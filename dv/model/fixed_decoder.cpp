@@ -83,18 +83,21 @@ void branch_costs(const int* inputs, int64_t* cost) {
 SisoArrayModel::SisoArrayModel(const Config& config) : config_(config) {
   check_config(config);
   numerics_ = numerics(config);
-  if (config.options.ext_fraction_bits < 0 || config.options.ext_fraction_bits > 8) {
+  const NumericsOptions& options = config.options;
+  if (options.ext_fraction_bits < 0 || options.ext_fraction_bits > 8) {
     throw std::invalid_argument("ext_fraction_bits must be 0 to 8");
   }
-  if (config.options.ext_max < 1 || config.options.ext_max > UNBOUNDED) {
+  if (options.ext_max < 1 || options.ext_max > UNBOUNDED) {
     throw std::invalid_argument("ext_max must be 1 to UNBOUNDED");
   }
-  if (config.options.acquisition_len < 2 || config.options.acquisition_len % 2 != 0) {
+  if (options.acquisition_len < 2 || options.acquisition_len % 2 != 0) {
     throw std::invalid_argument("acquisition_len must be even and positive");
   }
-  if (config.options.acquire_every_half &&
-      (config.options.first_boundary != FIRST_ACQUIRE || config.options.acquisition_len > config.window_len)) {
-    throw std::invalid_argument("acquire_every_half needs FIRST_ACQUIRE and acquisition_len <= window_len");
+  if (options.acquisition && options.acquisition_len > config.window_len - 2) {
+    throw std::invalid_argument("acquisition_len must be below window_len");
+  }
+  if (options.acquisition && options.first_boundary != FIRST_ZERO) {
+    throw std::invalid_argument("first_boundary needs acquisition off");
   }
   alpha_rows_.resize(static_cast<size_t>(config.window_len / 2) * STATES);
   step_inputs_.resize(static_cast<size_t>(config.window_len / 2) * 4);
@@ -138,6 +141,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
   const NumericsOptions& options = config_.options;
   const int unit = 1 << options.ext_fraction_bits;
   const int64_t far_cost = int64_t{1} << 40;
+  const int acquire_steps = options.acquisition_len / 2;
 
   const int chan_max = numerics_.chan_max;
   const int sum_max = numerics_.apri_sum_max * unit;
@@ -162,12 +166,44 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     if (check_bounds && spread > bound) ++bounds_.violations;
   };
 
+  const size_t vectors = static_cast<size_t>(lanes) * num_windows * STATES;
   new_end_alpha_.assign(static_cast<size_t>(lanes) * STATES, 0);
-  new_window_beta_.assign(static_cast<size_t>(lanes) * num_windows * STATES, 0);
-  new_window_mid_beta_.assign(options.acquire_every_half ? new_window_beta_.size() : 0, 0);
+  new_lane_beta_.assign(options.acquisition ? static_cast<size_t>(lanes) * STATES : 0, 0);
+  new_acquire_beta_.assign(options.acquisition ? vectors : 0, 0);
+  new_window_beta_.assign(options.acquisition ? 0 : vectors, 0);
 
   auto raw_sum = [&](int j) { return saturate(request.sys[j], chan_max) * unit + request.apri[j]; };
   auto apri_sum = [&](int j) { return options.saturate_apri ? saturate(raw_sum(j), sum_max) : raw_sum(j); };
+  auto load_inputs = [&](int j0, int* inputs) {
+    inputs[0] = apri_sum(j0);
+    inputs[1] = saturate(request.par[j0], chan_max) * unit;
+    inputs[2] = apri_sum(j0 + 1);
+    inputs[3] = saturate(request.par[j0 + 1], chan_max) * unit;
+  };
+
+  // Radix-4 backward step of the window passes and the acquisitions
+  auto backward_step = [&](int64_t* beta, const int64_t* cost) {
+    int64_t previous[STATES];
+    for (int s = 0; s < STATES; ++s) {
+      int64_t low = 0, high = 0;
+      for (int i = 0; i < 4; ++i) {
+        const int64_t candidate = beta[trellis.succ_state[s][i]] + cost[trellis.succ_code[s][i]];
+        if (i == 0 || candidate < low) low = candidate;
+        if (i == 0 || candidate > high) high = candidate;
+      }
+      if (high - low >= compare_limit) ++modulo_violations_;
+      track(bounds_.backward, high - low, compare_bound);
+      previous[s] = low;
+    }
+    std::copy(previous, previous + STATES, beta);
+  };
+
+  // Boundary store, normalized to the minimum and limited to 3*DELTA
+  auto store = [&](const int64_t* beta, int64_t* stored) {
+    const int64_t low = *std::min_element(beta, beta + STATES);
+    track(bounds_.boundary, *std::max_element(beta, beta + STATES) - low, compare_bound);
+    for (int s = 0; s < STATES; ++s) stored[s] = boundary_limit_ ? std::min(beta[s] - low, boundary_max) : beta[s];
+  };
 
   // Tail metrics, three radix-2 backward steps over both branches of every state
   int64_t tail_beta[STATES];
@@ -192,14 +228,13 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
 
   int64_t cost[16];
 
-  // Exact or acquired boundary values
+  // Exact or acquired boundary values of halves 0 and 1
   const bool first_values = first_of_code && options.first_boundary != FIRST_ZERO;
-  const bool later_values = !first_of_code && options.first_boundary == FIRST_ACQUIRE && options.acquire_every_half;
-  if (first_values || later_values) {
+  if (first_values) {
     const int total_steps = k / 2;
     auto step_costs = [&](int g) {
-      const int in[4] = {apri_sum(2 * g), saturate(request.par[2 * g], chan_max) * unit, apri_sum(2 * g + 1),
-                         saturate(request.par[2 * g + 1], chan_max) * unit};
+      int in[4];
+      load_inputs(2 * g, in);
       branch_costs(in, cost);
     };
     auto forward = [&](int64_t* metrics, int from, int to) {
@@ -235,13 +270,6 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     };
     auto start_beta = [&](int64_t* metrics, int g) {
       for (int s = 0; s < STATES; ++s) metrics[s] = g < total_steps ? 0 : tail_beta[s];
-      const int offset = g % radix4_steps;
-      const size_t at = (static_cast<size_t>(g / radix4_steps) * num_windows + offset / window_steps) * STATES;
-      if (later_values && g < total_steps && offset % window_steps == 0) {
-        std::copy(&state.window_beta[at], &state.window_beta[at] + STATES, metrics);
-      } else if (later_values && g < total_steps && offset % window_steps == options.acquisition_len / 2) {
-        std::copy(&state.window_mid_beta[at], &state.window_mid_beta[at] + STATES, metrics);
-      }
     };
     const bool exact = options.first_boundary == FIRST_EXACT;
     const int reach = options.acquisition_len / 2;
@@ -251,7 +279,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     int64_t running[STATES];
     start_alpha(running, 0);
     int position = 0;
-    for (int lane = 1; lane < lanes && options.first_lane_start && first_values; ++lane) {
+    for (int lane = 1; lane < lanes && options.first_lane_start; ++lane) {
       const int boundary = lane * radix4_steps;
       if (!exact) {
         position = std::max(0, boundary - reach);
@@ -261,7 +289,7 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
       position = boundary;
       std::copy(running, running + STATES, &first_alpha_[static_cast<size_t>(lane) * STATES]);
     }
-    first_beta_.assign(static_cast<size_t>(lanes) * num_windows * STATES, 0);
+    first_beta_.assign(vectors, 0);
     start_beta(running, total_steps);
     position = total_steps;
     for (int lane = lanes - 1; lane >= 0; --lane) {
@@ -296,17 +324,14 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
     for (int w = 0; w < num_windows; ++w) {
       const int first_step = w * window_steps;
       const int end_step = std::min((w + 1) * window_steps, radix4_steps);
+      const size_t vector = (static_cast<size_t>(lane) * num_windows + w) * STATES;
 
       // Forward over the window
       for (int t = first_step; t < end_step; ++t) {
         int64_t* row = &alpha_rows_[static_cast<size_t>(t - first_step) * STATES];
         std::copy(alpha, alpha + STATES, row);
         int* inputs = &step_inputs_[static_cast<size_t>(t - first_step) * 4];
-        const int j0 = base + 2 * t;
-        inputs[0] = apri_sum(j0);
-        inputs[1] = saturate(request.par[j0], chan_max) * unit;
-        inputs[2] = apri_sum(j0 + 1);
-        inputs[3] = saturate(request.par[j0 + 1], chan_max) * unit;
+        load_inputs(base + 2 * t, inputs);
         branch_costs(inputs, cost);
 
         for (int target = 0; target < STATES; ++target) {
@@ -331,29 +356,52 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
       const bool last_window = w == num_windows - 1;
       if (lane == lanes - 1 && last_window) {
         std::copy(tail_beta, tail_beta + STATES, beta);
+      } else if (options.acquisition) {
+        // Acquisition over the first steps of the next window, which is window 0 of the next
+        // lane after a lane's last window
+        const int next_lane = last_window ? lane + 1 : lane;
+        const int next_window = last_window ? 0 : w + 1;
+        const int next_first = next_window * window_steps;
+        const int next_len = std::min(window_steps, radix4_steps - next_first);
+        const int steps = std::min(acquire_steps, next_len);
+
+        // ACQ_LEN < W, so a range that covers the whole next window ends at its lane's end
+        const size_t next_vector = (static_cast<size_t>(next_lane) * num_windows + next_window) * STATES;
+        const int64_t* start = nullptr;
+        if (steps < next_len) {
+          if (!first_of_code) start = &state.acquire_beta[next_vector];
+        } else if (next_lane == lanes - 1) {
+          start = tail_beta;
+        } else if (!first_of_code) {
+          start = &state.lane_beta[static_cast<size_t>(next_lane + 1) * STATES];
+        }
+        if (start) {
+          std::copy(start, start + STATES, beta);
+        } else {
+          std::fill(beta, beta + STATES, 0);
+        }
+
+        for (int t = next_first + steps - 1; t >= next_first; --t) {
+          int inputs[4];
+          load_inputs(next_lane * seg_len + 2 * t, inputs);
+          branch_costs(inputs, cost);
+          backward_step(beta, cost);
+        }
       } else if (first_of_code) {
         std::fill(beta, beta + STATES, 0);
-        if (first_values) {
-          const int64_t* stored = &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES];
-          std::copy(stored, stored + STATES, beta);
-        }
+        if (first_values) std::copy(&first_beta_[vector], &first_beta_[vector] + STATES, beta);
       } else if (!last_window) {
-        const int64_t* stored = &state.window_beta[(static_cast<size_t>(lane) * num_windows + w + 1) * STATES];
+        const int64_t* stored = &state.window_beta[vector + STATES];
         std::copy(stored, stored + STATES, beta);
       } else {
         const int64_t* stored = &state.window_beta[static_cast<size_t>(lane + 1) * num_windows * STATES];
         std::copy(stored, stored + STATES, beta);
       }
-      if (later_values && !(lane == lanes - 1 && last_window)) {
-        const int64_t* acquired = &first_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES];
-        std::copy(acquired, acquired + STATES, beta);
-      }
 
       // Backward with soft output, descending steps
+      const bool acquire_point = options.acquisition && end_step - first_step > acquire_steps;
       for (int t = end_step - 1; t >= first_step; --t) {
-        if (!new_window_mid_beta_.empty() && t + 1 == first_step + options.acquisition_len / 2) {
-          std::copy(beta, beta + STATES, &new_window_mid_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES]);
-        }
+        if (acquire_point && t + 1 == first_step + acquire_steps) store(beta, &new_acquire_beta_[vector]);
         const int64_t* row = &alpha_rows_[static_cast<size_t>(t - first_step) * STATES];
         const int* inputs = &step_inputs_[static_cast<size_t>(t - first_step) * 4];
         branch_costs(inputs, cost);
@@ -393,29 +441,14 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
           if (lambda_out) lambda_out[j] = static_cast<int>(lambda);
         }
 
-        // Radix-4 backward step
-        int64_t previous[STATES];
-        for (int s = 0; s < STATES; ++s) {
-          int64_t low = 0, high = 0;
-          for (int i = 0; i < 4; ++i) {
-            const int64_t candidate = beta[trellis.succ_state[s][i]] + cost[trellis.succ_code[s][i]];
-            if (i == 0 || candidate < low) low = candidate;
-            if (i == 0 || candidate > high) high = candidate;
-          }
-          if (high - low >= compare_limit) ++modulo_violations_;
-          track(bounds_.backward, high - low, compare_bound);
-          previous[s] = low;
-        }
-        std::copy(previous, previous + STATES, beta);
+        backward_step(beta, cost);
       }
 
-      // Boundary store, normalized to the minimum and limited to 3*DELTA
-      const int64_t beta_low = *std::min_element(beta, beta + STATES);
-      const int64_t beta_high = *std::max_element(beta, beta + STATES);
-      track(bounds_.boundary, beta_high - beta_low, compare_bound);
-      int64_t* stored = &new_window_beta_[(static_cast<size_t>(lane) * num_windows + w) * STATES];
-      for (int s = 0; s < STATES; ++s) {
-        stored[s] = boundary_limit_ ? std::min(beta[s] - beta_low, boundary_max) : beta[s];
+      // Window start vector, kept only for window 0 with acquisition
+      if (!options.acquisition) {
+        store(beta, &new_window_beta_[vector]);
+      } else if (w == 0) {
+        store(beta, &new_lane_beta_[static_cast<size_t>(lane) * STATES]);
       }
     }
 
@@ -423,8 +456,9 @@ void SisoArrayModel::run_half(const HalfRequest& request, NiiState& state, int* 
   }
 
   state.lane_end_alpha.swap(new_end_alpha_);
+  state.lane_beta.swap(new_lane_beta_);
+  state.acquire_beta.swap(new_acquire_beta_);
   state.window_beta.swap(new_window_beta_);
-  state.window_mid_beta.swap(new_window_mid_beta_);
   state.filled = true;
 }
 

@@ -19,7 +19,7 @@ enum ExtRounding {
   ROUND_TO_ZERO = 3     // sign(Le) * ((3*|Le|) >> 2)
 };
 
-// Boundary values of halves 0 and 1
+// Boundary values of halves 0 and 1 without acquisition
 enum FirstBoundary {
   FIRST_ZERO = 0,     // all zero
   FIRST_EXACT = 1,    // from recursions over the whole block
@@ -36,10 +36,10 @@ struct NumericsOptions {
   int ext_rounding = ROUND_HALF_UP;   // rounding of the 0.75 scaling
   bool finite_impossible = true;      // IMPOSSIBLE start metrics, else far beyond any path
   bool tail_impossible = true;        // tail start at IMPOSSIBLE, else far beyond any path
-  int first_boundary = FIRST_ZERO;
-  int acquisition_len = 16;           // trellis steps, even
+  bool acquisition = true;            // backward acquisition before every window, else stored window starts
+  int acquisition_len = 8;            // ACQ_LEN in trellis steps, even, 2 to window_len - 2
+  int first_boundary = FIRST_ZERO;    // other values need acquisition off
   bool first_lane_start = true;       // false keeps the zero forward start of lanes p > 0 in halves 0 and 1
-  bool acquire_every_half = false;    // later halves acquire from stored values, FIRST_ACQUIRE only
 };
 
 struct Config {
@@ -75,7 +75,7 @@ uint32_t wrap_metric(int64_t metric, const Config& config);
 struct BoundReport {
   int64_t forward = 0;   // forward radix-4 compares, bound 5*DELTA
   int64_t start = 0;     // lane-0 forward steps 0 and 1 and the tail unit, bound IMPOSSIBLE + 4*DELTA
-  int64_t backward = 0;  // backward radix-4 compares, bound 5*DELTA
+  int64_t backward = 0;  // backward radix-4 compares, acquisitions included, bound 5*DELTA
   int64_t boundary = 0;  // stored backward vector before the limit, bound 5*DELTA
   long violations = 0;
 };
@@ -251,12 +251,14 @@ FloatDecodeResult decode_float(const Job& job, const FloatChannelBlock& block);
 
 // Boundary metrics of one code, carried from one half of that code to the next
 // within a job. Metrics are exact integers (take wrap_metric for RTL values).
+// Stored backward vectors are normalized and limited.
 struct NiiState {
   int k = 0, p = 0, window_len = 0, num_windows = 0;
   bool filled = false;
   std::vector<int64_t> lane_end_alpha;  // [lane][state], alpha at step M
-  std::vector<int64_t> window_beta;      // [lane][window][state], beta at step w*W after the limit
-  std::vector<int64_t> window_mid_beta;  // [lane][window][state], beta at step w*W + acquisition_len
+  std::vector<int64_t> lane_beta;       // [lane][state], B0: beta at step 0 (acquisition)
+  std::vector<int64_t> acquire_beta;    // [lane][window][state], BA: beta at step w*W + ACQ_LEN (acquisition)
+  std::vector<int64_t> window_beta;     // [lane][window][state], beta at step w*W (no acquisition)
 };
 
 // One half of one code at SISO-array level, all arrays in that code's
@@ -298,8 +300,9 @@ class SisoArrayModel {
   std::vector<int64_t> alpha_rows_;
   std::vector<int> step_inputs_;
   std::vector<int64_t> new_end_alpha_;
+  std::vector<int64_t> new_lane_beta_;
+  std::vector<int64_t> new_acquire_beta_;
   std::vector<int64_t> new_window_beta_;
-  std::vector<int64_t> new_window_mid_beta_;
   std::vector<int64_t> first_alpha_;  // [lane][state]
   std::vector<int64_t> first_beta_;   // [lane][window][state]
 };

@@ -26,7 +26,7 @@ constexpr uint64_t kSeed = 17;
 constexpr int kRestarts = 6;
 constexpr int64_t kScale = 1 << 16;
 
-// Spread of the searched lane's two-step vector, then of the compare it feeds a half later
+// Spread of the next lane's B0, then of the first compare of the acquisition it starts a half later
 struct Score {
   int64_t vector = 0;
   int64_t feed = 0;
@@ -61,7 +61,6 @@ class Searcher {
     chan_max_ = numerics(config_).chan_max;
     lanes_ = select_p(target.k, target.num_siso);
     seg_len_ = target.k / lanes_;
-    windows_ = (seg_len_ + target.window_len - 1) / target.window_len;
     lane_ = lanes_ / 2 - 1;
     interleaver_ = qpp_table(job_.k, job_.f1, job_.f2);
     if (seg_len_ % target.window_len != 2 || seg_len_ < target.window_len) {
@@ -98,7 +97,7 @@ class Searcher {
           slot = old_value;
         }
       }
-      std::printf("  restart %d: two-step vector spread %lld, compare it feeds %lld\n", restart,
+      std::printf("  restart %d: B0 spread %lld, compare it feeds %lld\n", restart,
                   static_cast<long long>(score / kScale), static_cast<long long>(score % kScale));
       if (score > best_score) {
         best_score = score;
@@ -163,10 +162,10 @@ class Searcher {
         seq_par[j] = saturate(code ? block.par2[j] : block.par1[j], chan_max_);
       }
 
-      // First compare of the window before, from the vector stored a half earlier
+      // The acquisition over the two-step window starts from the next lane's B0 of a half earlier
       if (half >= 2) {
-        const int64_t* stored = &nii[code].window_beta[static_cast<size_t>(lane_ * windows_ + windows_ - 1) * 8];
-        const int j0 = lane_ * seg_len_ + (windows_ - 1) * config_.window_len - 2;
+        const int64_t* stored = &nii[code].lane_beta[static_cast<size_t>(lane_ + 1) * 8];
+        const int j0 = (lane_ + 1) * seg_len_ - 2;
         const int a0 = saturate(seq_sys[j0] + seq_apri[j0], sum_max);
         const int a1 = saturate(seq_sys[j0 + 1] + seq_apri[j0 + 1], sum_max);
         for (int state = 0; state < 8; ++state) {
@@ -196,8 +195,9 @@ class Searcher {
       request.tail = tail + 6 * code;
       siso_.run_half(request, nii[code], seq_ext.data(), seq_hard.data());
 
-      const int64_t* vector = &nii[code].window_beta[static_cast<size_t>(lane_ * windows_ + windows_ - 1) * 8];
-      score.vector = std::max(score.vector, *std::max_element(vector, vector + 8) - *std::min_element(vector, vector + 8));
+      const int64_t* vector = &nii[code].lane_beta[static_cast<size_t>(lane_ + 1) * 8];
+      score.vector =
+          std::max(score.vector, *std::max_element(vector, vector + 8) - *std::min_element(vector, vector + 8));
       for (int j = 0; j < k; ++j) ext[code ? interleaver_[j] : j] = seq_ext[j];
     }
     return score;
@@ -244,7 +244,7 @@ class Searcher {
   TurboDecoderModel decoder_;
   SisoArrayModel siso_;
   Rng rng_;
-  int chan_max_ = 0, lanes_ = 0, seg_len_ = 0, windows_ = 0, lane_ = 0;
+  int chan_max_ = 0, lanes_ = 0, seg_len_ = 0, lane_ = 0;
   std::vector<int> interleaver_;
   std::vector<Variable> variables_;
 };

@@ -63,10 +63,13 @@ void usage() {
       "  --wide-metrics    start metrics far beyond any path cost instead of IMPOSSIBLE\n"
       "  --tail-exact      tail start far beyond any path cost instead of IMPOSSIBLE\n"
       "  --ext-from-sum    Le = Lambda - (sys + La), never the saturated A\n"
-      "  --first-exact     boundary values of halves 0 and 1 from whole-block recursions\n"
-      "  --first-acquire G boundary values of halves 0 and 1 from G-step recursions started at zero\n"
-      "  --no-first-lane-start keep the zero forward start of lanes in halves 0 and 1\n"
-      "  --acquire-every-half  with --first-acquire, later halves acquire from the stored values\n");
+      "  --acquisition-len A  backward acquisition over A trellis steps (default 8)\n"
+      "  --no-acquisition  window ends start from the stored window-start vectors\n"
+      "  --first-exact     with --no-acquisition, boundary values of halves 0 and 1 from whole-block\n"
+      "                    recursions\n"
+      "  --first-acquire G with --no-acquisition, boundary values of halves 0 and 1 from G-step\n"
+      "                    recursions started at zero\n"
+      "  --no-first-lane-start keep the zero forward start of lanes in halves 0 and 1\n");
 }
 
 // Pairs of QPP parameters for the default block lengths
@@ -171,8 +174,10 @@ bool parse_variant_option(const std::string& arg, const std::function<const char
   } else if (arg == "--first-acquire") {
     numerics_options.first_boundary = FIRST_ACQUIRE;
     numerics_options.acquisition_len = std::atoi(value());
-  } else if (arg == "--acquire-every-half") {
-    numerics_options.acquire_every_half = true;
+  } else if (arg == "--acquisition-len") {
+    numerics_options.acquisition_len = std::atoi(value());
+  } else if (arg == "--no-acquisition") {
+    numerics_options.acquisition = false;
   } else if (arg == "--no-first-lane-start") {
     numerics_options.first_lane_start = false;
   } else if (arg == "--ext-from-sum") {
@@ -238,7 +243,12 @@ int main(int argc, char** argv) {
   if (options.variants.empty()) options.variants.push_back(base);
   for (Variant& variant : options.variants) {
     if (variant.scale <= 0.0) variant.scale = default_llr_scale(variant.config.llr_width);
-    check_config(variant.config);
+    try {
+      SisoArrayModel checked(variant.config);
+    } catch (const std::invalid_argument& error) {
+      std::fprintf(stderr, "variant %s: %s\n", variant.name.c_str(), error.what());
+      return 2;
+    }
   }
 
   const long start_mdb = std::lround(options.start_db * 1000.0);
@@ -253,12 +263,12 @@ int main(int argc, char** argv) {
     const NumericsOptions& n = variant.config.options;
     std::printf(
         "variant %s: S=%d W=%d LLR_WIDTH=%d scale=%.3f apri_sat=%d ext_max=%d ext_frac_bits=%d rounding=%d "
-        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d first_boundary=%d acquisition_len=%d "
-        "first_lane_start=%d every_half=%d\n",
+        "finite_impossible=%d tail_impossible=%d ext_from_sum=%d acquisition=%d acquisition_len=%d "
+        "first_boundary=%d first_lane_start=%d\n",
         variant.name.c_str(), variant.config.num_siso, variant.config.window_len, variant.config.llr_width,
         variant.scale, n.saturate_apri, n.ext_max, n.ext_fraction_bits, n.ext_rounding, n.finite_impossible,
-        n.tail_impossible, n.extrinsic_from_sum, n.first_boundary, n.acquisition_len, n.first_lane_start,
-        n.acquire_every_half);
+        n.tail_impossible, n.extrinsic_from_sum, n.acquisition, n.acquisition_len, n.first_boundary,
+        n.first_lane_start);
   }
 
   bool missing_crossing = false;

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <exception>
+#include <set>
 #include <string>
 
 #include "casegen/bound_case.h"
@@ -404,17 +405,21 @@ void test_against_reference() {
   struct Case {
     int siso, window, width, k;
     double ebn0;
+    int acquisition_len;  // zero for none
   };
   const Case cases[] = {
-      {16, 32, 6, 40, 0.5},   {16, 32, 6, 64, 0.5},    {16, 32, 6, 1008, 0.5}, {16, 16, 5, 1056, 0.3},
-      {8, 64, 7, 2112, 0.4},  {4, 16, 8, 6144, 0.3},   {16, 64, 6, 6144, 0.2}, {16, 64, 6, 152, 1.0},
-      {16, 32, 6, 1008, 1.5}, {4, 64, 5, 96, 0.0},     {8, 16, 6, 520 + 8, 0.5},
+      {16, 32, 6, 40, 0.5, 8},   {16, 32, 6, 64, 0.5, 8},   {16, 32, 6, 1008, 0.5, 8}, {16, 16, 5, 1056, 0.3, 8},
+      {8, 64, 7, 2112, 0.4, 8},  {4, 16, 8, 6144, 0.3, 8},  {16, 64, 6, 6144, 0.2, 8}, {16, 64, 6, 152, 1.0, 8},
+      {16, 32, 6, 1008, 1.5, 8}, {4, 64, 5, 96, 0.0, 8},    {8, 16, 6, 528, 0.5, 8},   {16, 32, 6, 1024, 0.5, 16},
+      {8, 32, 7, 2112, 0.4, 2},  {4, 64, 8, 264, 0.4, 62},  {16, 32, 6, 1008, 0.5, 0}, {8, 16, 6, 528, 0.5, 0},
   };
   for (const Case& c : cases) {
     Config config;
     config.num_siso = c.siso;
     config.window_len = c.window;
     config.llr_width = c.width;
+    config.options.acquisition = c.acquisition_len > 0;
+    if (c.acquisition_len > 0) config.options.acquisition_len = c.acquisition_len;
     Job job = make_job(c.k, 7);
     job.stop_crc = false;
     job.stop_agree = false;
@@ -423,7 +428,8 @@ void test_against_reference() {
     const std::vector<uint8_t> bits = random_block_with_crc(c.k, job.crc_poly, rng);
     const TurboCodeword word = turbo_encode(bits, job.f1, job.f2);
     const ChannelBlock block = quantize(bpsk_awgn(word, c.ebn0, rng), default_llr_scale(c.width), c.width);
-    check(same_as_reference(config, job, block), "fixed model equals plain reference " + label(config, c.k));
+    check(same_as_reference(config, job, block),
+          "fixed model equals plain reference " + label(config, c.k) + " A" + std::to_string(c.acquisition_len));
   }
 
   // Full-range random LLRs and early stops
@@ -443,6 +449,213 @@ void test_against_reference() {
     }
     for (auto& value : block.tail) value = draw();
     check(same_as_reference(config, job, block), "random full-range LLRs equal plain reference w" + std::to_string(width));
+  }
+}
+
+// ACQUISITION
+
+// Windows of one job in radix-4 steps, and the windows that read each stored vector
+struct WindowLayout {
+  int lanes, seg_len, window_steps, lane_steps, windows, acquire_steps;
+
+  WindowLayout(const Config& config, int k)
+      : lanes(select_p(k, config.num_siso)),
+        seg_len(k / lanes),
+        window_steps(config.window_len / 2),
+        lane_steps(seg_len / 2),
+        windows((seg_len + config.window_len - 1) / config.window_len),
+        acquire_steps(config.options.acquisition_len / 2) {}
+
+  int size(int w) const { return std::min(window_steps, lane_steps - w * window_steps); }
+  int index(int lane, int w) const { return lane * windows + w; }
+  int window_of(int j) const { return index(j / seg_len, (j % seg_len) / (2 * window_steps)); }
+  bool short_last() const { return windows > 1 && size(windows - 1) <= acquire_steps; }
+
+  // BA(lane, w) is read by the window before it, B0(lane) by the window before a short last window
+  std::set<int> readers_of_acquire(int lane, int w) const {
+    if (size(w) <= acquire_steps) return {};
+    if (w > 0) return {index(lane, w - 1)};
+    if (lane > 0) return {index(lane - 1, windows - 1)};
+    return {};
+  }
+  std::set<int> readers_of_lane_start(int lane) const {
+    if (lane == 0 || !short_last()) return {};
+    return {index(lane - 1, windows - 2)};
+  }
+  std::set<int> readers_of_tail() const {
+    std::set<int> readers = {index(lanes - 1, windows - 1)};
+    if (short_last()) readers.insert(index(lanes - 1, windows - 2));
+    return readers;
+  }
+};
+
+std::set<int> changed_windows(const WindowLayout& layout, const std::vector<int>& before,
+                              const std::vector<int>& after) {
+  std::set<int> changed;
+  for (size_t j = 0; j < before.size(); ++j) {
+    if (before[j] != after[j]) changed.insert(layout.window_of(static_cast<int>(j)));
+  }
+  return changed;
+}
+
+std::string window_list(const std::set<int>& windows) {
+  std::string text = "{";
+  for (int w : windows) text += (text.size() > 1 ? " " : "") + std::to_string(w);
+  return text + "}";
+}
+
+struct LayoutCase {
+  int siso, window, k;
+};
+
+// One-step last windows (M mod W = 2), P = 1, one window per lane, and a last window one step
+// longer than the acquisition
+const LayoutCase kLayoutCases[] = {
+    {16, 32, 544}, {4, 16, 136}, {8, 64, 528}, {16, 16, 40}, {16, 32, 40},  {16, 64, 40},
+    {16, 16, 48},  {16, 32, 48}, {16, 64, 48}, {16, 64, 1024}, {4, 16, 168},
+};
+
+Config layout_config(const LayoutCase& c) {
+  Config config;
+  config.num_siso = c.siso;
+  config.window_len = c.window;
+  return config;
+}
+
+// Windows whose soft outputs change when a stored vector is replaced by any of the eight
+// vectors with one state at zero and the others at 3*DELTA
+std::set<int> readers_found(const Config& config, const HalfRequest& request, const NiiState& stored,
+                            const std::vector<int>& baseline, bool lane_start, size_t at) {
+  const WindowLayout layout(config, request.k);
+  std::set<int> found;
+  for (int chosen = 0; chosen < 8; ++chosen) {
+    NiiState changed = stored;
+    int64_t* vector = lane_start ? &changed.lane_beta[at] : &changed.acquire_beta[at];
+    for (int s = 0; s < 8; ++s) vector[s] = s == chosen ? 0 : 3 * numerics(config).delta;
+    for (int w : changed_windows(layout, baseline, decode_half(config, request, changed).lambda)) found.insert(w);
+  }
+  return found;
+}
+
+void test_acquisition_layouts() {
+  Rng rng(111);
+  for (const LayoutCase& c : kLayoutCases) {
+    const Config config = layout_config(c);
+    const WindowLayout layout(config, c.k);
+    const std::string name = label(config, c.k);
+
+    // Decoding against the reference and the noiseless one-iteration stop
+    Job job = make_job(c.k, 12);
+    job.stop_crc = false;
+    job.stop_agree = false;
+    job.iter_m1 = 3;
+    const std::vector<uint8_t> bits = random_block_with_crc(c.k, job.crc_poly, rng);
+    const TurboCodeword word = turbo_encode(bits, job.f1, job.f2);
+    const ChannelBlock noisy = quantize(bpsk_awgn(word, 0.5, rng), default_llr_scale(6), 6);
+    check(same_as_reference(config, job, noisy), "acquisition layout equals plain reference " + name);
+    job.stop_crc = true;
+    job.stop_agree = true;
+    const DecodeResult clean = decode_fixed(config, job, saturated_block(word, 6), false);
+    check(clean.hard == bits && clean.halves == 1 && clean.stop_reason == STOP_CRC,
+          "acquisition layout decodes noiseless input in one half " + name);
+
+    // Half 2 from the vectors stored by half 0, then with one vector or input replaced
+    const HalfInputs inputs(rng, c.k, 8, 12);
+    HalfRequest request = inputs.request(c.k, layout.lanes);
+    NiiState stored;
+    decode_half(config, request, stored);
+    request.half = 2;
+    NiiState copy = stored;
+    const std::vector<int> baseline = decode_half(config, request, copy).lambda;
+
+    bool reads = true;
+    for (int lane = 0; lane < layout.lanes; ++lane) {
+      for (int w = 0; w < layout.windows; ++w) {
+        const size_t at = static_cast<size_t>(layout.index(lane, w)) * 8;
+        const std::set<int> windows = readers_found(config, request, stored, baseline, false, at);
+        if (windows != layout.readers_of_acquire(lane, w)) {
+          reads = false;
+          std::printf("  %s BA(%d, %d) changes windows %s\n", name.c_str(), lane, w, window_list(windows).c_str());
+        }
+      }
+      const std::set<int> windows =
+          readers_found(config, request, stored, baseline, true, static_cast<size_t>(lane) * 8);
+      if (windows != layout.readers_of_lane_start(lane)) {
+        reads = false;
+        std::printf("  %s B0(%d) changes windows %s\n", name.c_str(), lane, window_list(windows).c_str());
+      }
+    }
+    check(reads, "every stored vector is read by exactly the window its acquisition needs " + name);
+
+    // The tail metrics also start the acquisition over a short last window of lane P-1
+    HalfInputs other_tail = inputs;
+    for (int& value : other_tail.tail) value = value > 0 ? -31 : 31;
+    HalfRequest tail_request = other_tail.request(c.k, layout.lanes);
+    tail_request.half = 2;
+    copy = stored;
+    const std::set<int> tail_windows =
+        changed_windows(layout, baseline, decode_half(config, tail_request, copy).lambda);
+    check(tail_windows == layout.readers_of_tail(),
+          "tail metrics change windows " + window_list(tail_windows) + " " + name);
+
+    // Lane p's last window acquires over the first ACQ_LEN steps of lane p+1 and nothing beyond
+    bool contained = true;
+    const int acquisition = config.options.acquisition_len;
+    for (int lane = 1; lane < layout.lanes; ++lane) {
+      for (int offset : {0, acquisition - 1, acquisition, acquisition + 1, layout.seg_len - 1}) {
+        HalfInputs moved = inputs;
+        const int j = lane * layout.seg_len + offset;
+        moved.sys[j] = moved.sys[j] > 0 ? -31 : 31;
+        moved.par[j] = moved.par[j] > 0 ? -31 : 31;
+        HalfRequest moved_request = moved.request(c.k, layout.lanes);
+        moved_request.half = 2;
+        copy = stored;
+        std::set<int> outside;
+        for (int w : changed_windows(layout, baseline, decode_half(config, moved_request, copy).lambda)) {
+          if (w / layout.windows != lane) outside.insert(w);
+        }
+        const std::set<int> expected =
+            offset < acquisition ? std::set<int>{layout.index(lane - 1, layout.windows - 1)} : std::set<int>{};
+        if (outside != expected) {
+          contained = false;
+          std::printf("  %s input at lane %d offset %d changes windows %s of other lanes\n", name.c_str(), lane,
+                      offset, window_list(outside).c_str());
+        }
+      }
+    }
+    check(contained, "acquisitions cross into the next lane only from its last window " + name);
+  }
+}
+
+// Halves 0 and 1 behave as later halves whose stored vectors are all zero
+void test_first_halves_from_zero() {
+  Rng rng(121);
+  for (const LayoutCase& c : kLayoutCases) {
+    const Config config = layout_config(c);
+    const WindowLayout layout(config, c.k);
+    const HalfInputs inputs(rng, c.k, 31, 60);
+    HalfRequest request = inputs.request(c.k, layout.lanes);
+    request.half = 1;
+    NiiState first;
+    const HalfOutput fresh = decode_half(config, request, first);
+
+    // Stale vectors of another job are never read
+    NiiState stale = first;
+    for (auto* store : {&stale.lane_end_alpha, &stale.lane_beta, &stale.acquire_beta}) {
+      for (size_t i = 0; i < store->size(); ++i) (*store)[i] = static_cast<int64_t>(i % 7) * 40;
+    }
+    const HalfOutput again = decode_half(config, request, stale);
+
+    NiiState zero = first;
+    for (auto* store : {&zero.lane_end_alpha, &zero.lane_beta, &zero.acquire_beta}) {
+      std::fill(store->begin(), store->end(), 0);
+    }
+    request.half = 3;
+    const HalfOutput later = decode_half(config, request, zero);
+    check(again.lambda == fresh.lambda && again.ext == fresh.ext,
+          "half 1 ignores stored vectors " + label(config, c.k));
+    check(later.lambda == fresh.lambda && later.ext == fresh.ext && later.hard == fresh.hard,
+          "half 1 equals half 3 from all-zero stored vectors " + label(config, c.k));
   }
 }
 
@@ -697,11 +910,12 @@ std::string spreads(const BoundReport& bounds) {
 }
 
 void test_boundary_limit() {
-  // S=4, W=16, K=136: M=34, so every lane ends in a two-step window
+  // S=4, W=16, K=136 without acquisition: M=34, so every lane ends in a two-step window
   Rng rng(91);
   Config config;
   config.num_siso = 4;
   config.window_len = 16;
+  config.options.acquisition = false;
   const Numerics n = numerics(config);
   const int k = 136, lanes = 4, windows = 3;
   const HalfInputs inputs(rng, k, 31, 127);
@@ -713,7 +927,7 @@ void test_boundary_limit() {
   NiiState state;
   model.run_half(request, state, ext.data(), hard.data());
   check(within_bounds(model.bounds(), config) && model.bounds().boundary > 0,
-        "half 0 within the compare bounds (" + spreads(model.bounds()) + ")");
+        "half 0 within the compare bounds without acquisition (" + spreads(model.bounds()) + ")");
   bool normalized = true;
   for (size_t v = 0; v < state.window_beta.size(); v += 8) {
     const auto first = state.window_beta.begin() + static_cast<long>(v);
@@ -763,6 +977,81 @@ void test_boundary_limit() {
   check(without_limit.boundary == with_limit.boundary, "limit switch leaves the tracking unchanged");
 }
 
+void test_acquisition_store() {
+  // S=4, W=16: K=136 ends every lane in a one-step window, K=168 in a five-step window
+  Rng rng(95);
+  for (int k : {136, 168}) {
+    Config config;
+    config.num_siso = 4;
+    config.window_len = 16;
+    const Numerics n = numerics(config);
+    const WindowLayout layout(config, k);
+    const std::string name = label(config, k);
+    const HalfInputs inputs(rng, k, 31, 127);
+    HalfRequest request = inputs.request(k, layout.lanes);
+
+    SisoArrayModel model(config);
+    SisoArrayModel unlimited_model(config);
+    unlimited_model.set_boundary_limit(false);
+    std::vector<int> ext(k);
+    std::vector<uint8_t> hard(k);
+    NiiState state, unlimited;
+    model.run_half(request, state, ext.data(), hard.data());
+    unlimited_model.run_half(request, unlimited, ext.data(), hard.data());
+    check(within_bounds(model.bounds(), config), "half 0 within the compare bounds " + name + " (" +
+                                                     spreads(model.bounds()) + ")");
+
+    // Stored vectors: BA of windows longer than the acquisition, and B0 of every lane
+    std::vector<size_t> vectors;
+    for (int lane = 0; lane < layout.lanes; ++lane) {
+      for (int w = 0; w < layout.windows; ++w) {
+        if (layout.size(w) > layout.acquire_steps) vectors.push_back(static_cast<size_t>(layout.index(lane, w)) * 8);
+      }
+    }
+    bool limit_rule = true;
+    int64_t largest = 0;
+    auto check_vector = [&](const std::vector<int64_t>& limited, const std::vector<int64_t>& raw, size_t at) {
+      const int64_t low = *std::min_element(&raw[at], &raw[at] + 8);
+      largest = std::max(largest, *std::max_element(&raw[at], &raw[at] + 8) - low);
+      for (int s = 0; s < 8; ++s) {
+        limit_rule = limit_rule && limited[at + s] == std::min<int64_t>(raw[at + s] - low, 3 * n.delta);
+      }
+    };
+    for (size_t at : vectors) check_vector(state.acquire_beta, unlimited.acquire_beta, at);
+    for (int lane = 0; lane < layout.lanes; ++lane) {
+      check_vector(state.lane_beta, unlimited.lane_beta, static_cast<size_t>(lane) * 8);
+    }
+    check(limit_rule, "BA and B0 stored as min(b - min, 3*DELTA) " + name);
+    check(largest == model.bounds().boundary && largest == unlimited_model.bounds().boundary && largest > 0,
+          "pre-limit spread of BA and B0 tracked " + name + " (" + std::to_string(largest) + ")");
+
+    // A stored vector of spread 5*DELTA, which the bounds do not allow, feeds an acquisition
+    request.half = 2;
+    for (bool lane_start : {false, true}) {
+      NiiState injected = state;
+      int64_t* vector = lane_start ? &injected.lane_beta[2 * 8]
+                                   : &injected.acquire_beta[static_cast<size_t>(layout.index(2, 0)) * 8];
+      for (int s = 0; s < 8; ++s) vector[s] = s == 5 ? 0 : 5 * n.delta;
+      model.clear_counts();
+      model.run_half(request, injected, ext.data(), hard.data());
+      const BoundReport& bounds = model.bounds();
+      const std::string vector_name = lane_start ? "B0(2)" : "BA(2, 0)";
+      if (!lane_start || layout.short_last()) {
+        check(bounds.violations > 0 && bounds.backward > 5 * n.delta,
+              vector_name + " of spread 5*DELTA reported by the acquisition compares " + name + " (" +
+                  spreads(bounds) + ")");
+      } else {
+        check(within_bounds(bounds, config), vector_name + " is not read " + name);
+      }
+    }
+
+    model.clear_counts();
+    model.run_half(request, state, ext.data(), hard.data());
+    check(within_bounds(model.bounds(), config), "half 2 within the compare bounds " + name + " (" +
+                                                     spreads(model.bounds()) + ")");
+  }
+}
+
 // Every legal K at every build (S, W), six iterations, noisy and saturated blocks
 void test_bound_sweep() {
   const auto start = std::chrono::steady_clock::now();
@@ -778,6 +1067,7 @@ void test_bound_sweep() {
   builds.push_back({8, 64, 8});
 
   long decodes = 0, two_step_blocks = 0;
+  long zero_starts = 0, stored_starts = 0, lane_starts = 0, tail_starts = 0;
   for (const Build& build : builds) {
     Config config;
     config.num_siso = build.siso;
@@ -799,7 +1089,17 @@ void test_bound_sweep() {
                                       saturated_block(word, build.width)};
       const int seg_len = k / select_p(k, build.siso);
       if (seg_len % build.window == 2 && seg_len > build.window) ++two_step_blocks;
+
+      // Acquisitions per half, halves 0 and 1 start from zero where later halves read a stored vector
+      const WindowLayout layout(config, k);
+      const int from_tail = layout.short_last() ? 1 : 0;
+      const int from_lane_start = layout.short_last() ? layout.lanes - 1 : 0;
+      const int from_acquire = layout.lanes * layout.windows - 1 - from_tail - from_lane_start;
       for (const ChannelBlock& block : blocks) {
+        zero_starts += 2 * (from_acquire + from_lane_start);
+        stored_starts += 10 * from_acquire;
+        lane_starts += 10 * from_lane_start;
+        tail_starts += 12 * from_tail;
         try {
           const DecodeResult result = decoder.decode(job, block, false);
           ok = ok && within_bounds(result.bounds, config) && result.halves == 12;
@@ -821,7 +1121,11 @@ void test_bound_sweep() {
   const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
   std::printf("  bound sweep: %ld decodes, %ld blocks with a two-step last window, %.1f s\n", decodes,
               two_step_blocks, seconds);
+  std::printf("  bound sweep acquisitions from zero %ld, BA %ld, B0 %ld, tail metrics %ld\n", zero_starts,
+              stored_starts, lane_starts, tail_starts);
   check(two_step_blocks > 0, "bound sweep reaches two-step last windows");
+  check(zero_starts > 0 && stored_starts > 0 && lane_starts > 0 && tail_starts > 0,
+        "bound sweep reaches acquisitions from zero, BA, B0 and the tail metrics");
 }
 
 // The committed worst cases still reach the spreads they record
@@ -875,12 +1179,15 @@ int main() {
     test_channel();
     test_fixed_against_float_siso();
     test_against_reference();
+    test_acquisition_layouts();
+    test_first_halves_from_zero();
     test_noiseless();
     test_violations_on_noise();
     test_extrinsic_excludes_own_input();
     test_homogeneity();
     test_fixed_against_float_decoder();
     test_boundary_limit();
+    test_acquisition_store();
     test_bound_sweep();
     test_bound_cases();
   } catch (const std::exception& error) {

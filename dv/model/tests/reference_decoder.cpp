@@ -1,6 +1,7 @@
 #include "reference_decoder.h"
 
 #include <algorithm>
+#include <stdexcept>
 
 namespace htd_model_tests {
 
@@ -42,6 +43,12 @@ Metrics backward_step(const Metrics& beta, int apri_sum, int par) {
   return previous;
 }
 
+Metrics limited(Metrics beta, int delta) {
+  const long long lowest = *std::min_element(beta.begin(), beta.end());
+  for (auto& value : beta) value = std::min(value - lowest, 3LL * delta);
+  return beta;
+}
+
 }  // namespace
 
 ReferenceResult reference_decode(const Config& config, const Job& job, const ChannelBlock& block) {
@@ -51,13 +58,18 @@ ReferenceResult reference_decode(const Config& config, const Job& job, const Cha
   const int seg_len = k / lanes;
   const int window = config.window_len;
   const int windows = (seg_len + window - 1) / window;
+  const bool acquire = config.options.acquisition;
+  const int acquisition = config.options.acquisition_len;
   const std::vector<int> pi = qpp_table(k, job.f1, job.f2);
+  if (acquire && lanes > 1 && std::min(window, seg_len) <= acquisition) {
+    throw std::invalid_argument("reference needs a first window longer than the acquisition");
+  }
 
   std::vector<int> ext(k, 0);
   std::vector<uint8_t> hard(k, 0);
 
-  // Per code: lane end alpha [lane], window start beta [lane][window]
-  std::vector<std::vector<Metrics>> end_alpha(2), start_beta(2);
+  // Per code: lane end alpha [lane], B0 [lane], BA [lane][window], window start beta [lane][window]
+  std::vector<std::vector<Metrics>> end_alpha(2), lane_beta(2), acquire_beta(2), start_beta(2);
 
   ReferenceResult result;
   const int max_halves = 2 * (job.iter_m1 + 1);
@@ -79,7 +91,12 @@ ReferenceResult reference_decode(const Config& config, const Job& job, const Cha
                            clamp(block.tail[6 * code + 2 * step + 1], n.chan_max));
     }
 
-    std::vector<Metrics> new_end_alpha(lanes);
+    // A stored vector of the previous half, all zero in halves 0 and 1
+    auto previous = [&](const std::vector<std::vector<Metrics>>& store, int index) {
+      return first ? Metrics(8, 0) : store[code][index];
+    };
+
+    std::vector<Metrics> new_end_alpha(lanes), new_lane_beta(lanes), new_acquire_beta(lanes * windows);
     std::vector<Metrics> new_start_beta(lanes * windows);
     std::vector<int> seq_ext(k), seq_lambda(k);
     std::vector<uint8_t> seq_hard(k);
@@ -106,14 +123,34 @@ ReferenceResult reference_decode(const Config& config, const Job& job, const Cha
         Metrics beta;
         if (lane == lanes - 1 && w == windows - 1) {
           beta = tail;
-        } else if (first) {
-          beta = Metrics(8, 0);
-        } else if (w < windows - 1) {
-          beta = start_beta[code][lane * windows + w + 1];
+        } else if (!acquire) {
+          beta = previous(start_beta, w < windows - 1 ? lane * windows + w + 1 : (lane + 1) * windows);
         } else {
-          beta = start_beta[code][(lane + 1) * windows];
+          // Acquisition: trellis steps [from, from + count) of the sequence, descending
+          int from = 0, count = 0;
+          if (w < windows - 1) {
+            const int next_len = std::min(window, seg_len - end);
+            from = base + end;
+            count = std::min(acquisition, next_len);
+            if (next_len > acquisition) {
+              beta = previous(acquire_beta, lane * windows + w + 1);
+            } else if (lane == lanes - 1) {
+              beta = tail;
+            } else {
+              beta = previous(lane_beta, lane + 1);
+            }
+          } else {
+            from = base + seg_len;
+            count = acquisition;
+            beta = previous(acquire_beta, (lane + 1) * windows);
+          }
+          for (int j = from + count - 1; j >= from; --j) beta = backward_step(beta, apri_sum[j], par[j]);
         }
+
         for (int step = end - 1; step >= begin; --step) {
+          if (acquire && step + 1 == begin + acquisition && end - begin > acquisition) {
+            new_acquire_beta[lane * windows + w] = limited(beta, n.delta);
+          }
           const int j = base + step;
           long long best[2] = {0, 0};
           bool set[2] = {false, false};
@@ -138,12 +175,13 @@ ReferenceResult reference_decode(const Config& config, const Job& job, const Cha
           seq_lambda[j] = static_cast<int>(lambda);
           beta = backward_step(beta, apri_sum[j], par[j]);
         }
-        const long long lowest = *std::min_element(beta.begin(), beta.end());
-        for (auto& value : beta) value = std::min(value - lowest, 3LL * n.delta);
-        new_start_beta[lane * windows + w] = beta;
+        new_start_beta[lane * windows + w] = limited(beta, n.delta);
+        if (w == 0) new_lane_beta[lane] = limited(beta, n.delta);
       }
     }
     end_alpha[code] = new_end_alpha;
+    lane_beta[code] = new_lane_beta;
+    acquire_beta[code] = new_acquire_beta;
     start_beta[code] = new_start_beta;
 
     ReferenceHalf record;

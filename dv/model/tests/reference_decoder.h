@@ -17,7 +17,8 @@ struct ReferenceResult {
   int stop_reason = 0;
 };
 
-// Straight radix-2 version of the windowed schedule with whole-lane metric arrays.
+// Straight radix-2 version of the windowed schedule with whole-lane metric arrays, with or
+// without acquisition.
 ReferenceResult reference_decode(const htd_model::Config& config, const htd_model::Job& job,
                                  const htd_model::ChannelBlock& block);
 

@@ -69,19 +69,33 @@ of each kind of compare and counts those above their bounds:
 | --- | --- | --- |
 | `forward` | forward radix-4 compares | `5*DELTA` |
 | `start` | the first two forward steps of lane 0 and the tail unit, which start from `IMPOSSIBLE` | `IMPOSSIBLE + 4*DELTA` |
-| `backward` | backward radix-4 compares | `5*DELTA` |
-| `boundary` | spread of every stored backward vector before the limit | `5*DELTA` |
+| `backward` | backward radix-4 compares, those of the acquisitions included | `5*DELTA` |
+| `boundary` | spread of every stored backward vector (`BA`, `B0`, or the window starts without acquisition) before the limit | `5*DELTA` |
 
 `TurboDecoderModel::decode` (and so `decode_fixed`) throws `BoundViolation`,
 which carries the full result, when any count is not zero.
 `SisoArrayModel::set_boundary_limit(false)` stores the vectors unchanged and
 is meant for tests only.
 
-`NiiState` holds the boundary metrics of one code: the forward metrics at the
-end of every lane and the backward metrics at the start of every window, all
-from the latest half of that code. A half reads only the values of the
-previous half of its code, which is the double-buffered behaviour of the
-step-0 row. Halves 0 and 1 reset the state.
+Before the backward pass of every window except the last window of lane P-1,
+the decoder runs an acquisition of `ACQ_LEN` trellis steps (`acquisition_len`,
+8 by default) over the start of the next window, or over the start of lane
+p+1 for a lane's last window. `doc/microarchitecture.rst` gives its range and
+start vector. `NiiState` holds the boundary metrics of one code, all from the
+latest half of that code:
+
+| Field | Contents |
+| --- | --- |
+| `lane_end_alpha` | forward metrics at the end of every lane |
+| `lane_beta` | `B0`, the backward metrics at step 0 of every lane |
+| `acquire_beta` | `BA`, the backward metrics `ACQ_LEN` steps into every window longer than `ACQ_LEN` |
+| `window_beta` | backward metrics at the start of every window, without acquisition only |
+
+A half reads only the values of the previous half of its code, which the RTL
+keeps by double-buffering the rows of `BA` of window 0 and of `B0`. Halves 0 and 1 reset the
+state and read zero in place of every stored vector. With `acquisition` off,
+every window's backward recursion starts from the stored metrics at its end,
+as the decoder did before the acquisition was added.
 
 The tail unit runs three backward steps over the full trellis (both branches
 of every state) from `[0, IMPOSSIBLE, ...]`.
@@ -97,6 +111,10 @@ noisy blocks and reports the Eb/N0 at which each reaches a frame error rate of
 scaling. `model_perf --help` lists the options for block counts, the sweep,
 threads and the numerics variants (`--variant NAME` followed by its options,
 which set fields of `NumericsOptions`; the defaults are the RTL numerics).
+`--acquisition-len A` sets the acquisition length and `--no-acquisition`
+selects the numerics without acquisition. `--first-exact` and
+`--first-acquire G` replace the zero boundary values of halves 0 and 1 and
+need `--no-acquisition`.
 `make perf PERF_ARGS="..."` builds the program and runs it. The measured
 losses and the commands that produced them are in the coding performance
 section of `doc/verification.rst`.
