@@ -499,11 +499,19 @@ the spread of every backward vector before the boundary limit, and
    * - Test
      - Checks
    * - ``test_boundary_limit``
-     - At S=4, W=16, K=136 a stored vector of spread ``5*DELTA`` is injected
-       at the first window of lane 2. The two-step window of lane 1 is then
-       stored as ``min(b - min(b), 3*DELTA)``, its pre-limit spread is
-       tracked, the compare fed by the injected vector is counted as a
-       violation, and the next half stays within the bounds.
+     - Without acquisition, at S=4, W=16, K=136, a stored vector of spread
+       ``5*DELTA`` is injected at the first window of lane 2. The two-step
+       window of lane 1 is then stored as ``min(b - min(b), 3*DELTA)``, its
+       pre-limit spread is tracked, the compare fed by the injected vector is
+       counted as a violation, and the next half stays within the bounds.
+   * - ``test_acquisition_store``
+     - At S=4, W=16, K=136 and K=168 (last windows of one and five radix-4
+       steps), every stored ``BA`` and ``B0`` vector equals
+       ``min(b - min(b), 3*DELTA)`` of the unlimited vector, and the largest
+       pre-limit spread among them is the tracked boundary spread. A ``BA``
+       vector of spread ``5*DELTA``, and a ``B0`` vector where a one-step last
+       window reads it, makes the acquisition compares report a violation.
+       Half 2 stays within the bounds.
    * - ``test_bound_sweep``
      - All 188 K at every ``(S, W)`` with S in 4, 8, 16 and W in 16, 32, 64 at
        LLR_WIDTH 6, and at (4, 16, 5) and (8, 64, 8). Each K gets a noisy
@@ -511,7 +519,10 @@ the spread of every backward vector before the boundary limit, and
        raised fourfold to saturate) and a saturated noiseless block, each
        decoded for six iterations with early stop off, 4,136 decodes in all,
        of which 68 K and build pairs have a two-step last window. Every
-       compare must stay within its bound. It took 47 s on one core.
+       compare must stay within its bound. The sweep's acquisitions start
+       590,556 times from zero, 2,887,940 times from ``BA``, 64,840 times
+       from ``B0`` and 12,024 times from the tail metrics, and each count
+       must be above zero. It took 57 s on one core.
    * - ``test_bound_cases``
      - The nine case files of ``dv/tests/cases`` each hold a two-step last
        window for their build, reach the boundary and backward spreads they
@@ -525,13 +536,15 @@ LLR_WIDTH 5 and 8 and the others 6. Starting from saturated noiseless blocks
 and from noisy blocks with a raised LLR scale, a hill climb of 6,000 full
 six-iteration decodes sets the systematic and parity LLRs from eight steps
 before the end of a middle lane to twelve steps into the next lane, in both
-sequence orders. It maximizes the spread of the vector stored at the start of
-that lane's two-step window and then the spread of the compare that the vector
-feeds a half later. For a build without a case at its own width the top-level
-test rescales the LLRs of the same ``(S, W)`` so that saturated values stay
-saturated, and it does not compare the recorded spreads.
+sequence orders. It maximizes the spread of the next lane's ``B0`` vector,
+which starts the acquisition over that lane's two-step window, and then the
+spread of that acquisition's first compare a half later. For a build without
+a case at its own width the top-level test rescales the LLRs of the same
+``(S, W)`` so that saturated values stay saturated, and it does not compare
+the recorded spreads.
 
-The largest spreads were the same in the sweep and in the generated cases:
+The largest spreads were the same in the sweep and in the generated cases,
+except the backward spread at LLR_WIDTH 8, which reached 1143 in its case:
 
 .. list-table::
    :header-rows: 1
@@ -563,9 +576,12 @@ The largest spreads were the same in the sweep and in the generated cases:
 
 No stored vector spread past ``2*DELTA`` (762 at LLR_WIDTH 8, where the a
 priori sum reaches only 254 because extrinsics are saturated to 127), so the
-``3*DELTA`` limit changed no output in any sweep block or case. The compare
-fed by a two-step window vector reached 138, 282 and 1143 at LLR_WIDTH 5, 6
-and 8. These are the largest values found by the search and the sweep, not
+``3*DELTA`` limit changed no output in any sweep block or case. With
+acquisition the limit cannot change an output for any input. Every stored
+vector lies at least three trellis steps into a backward recursion, after an
+acquisition or after the tail unit, where the spread is at most ``3*DELTA``.
+The first acquisition compare fed by ``B0`` over a two-step window reached
+138, 282 and 1143 at LLR_WIDTH 5, 6 and 8. These are the largest values found by the search and the sweep, not
 proved bounds.
 
 Cover points
@@ -815,7 +831,7 @@ once with ``--seed 2``::
    make perf PERF_ARGS="--threads 3 --min-errors 100 --blocks 40000 --k 6144 --start 0.6 --stop 1.2 --seed 1 VARIANTS"
 
 ``VARIANTS`` is a list of ``--variant NAME`` each followed by the options of
-its row, for example ``--variant default --variant exact --first-exact``. All
+its row, for example ``--variant rtl --variant acq16 --acquisition-len 16``. All
 variants of one run share one floating-point curve. ``model_perf --help``
 lists the options. ``--scale`` sets the scale of the channel quantizer
 (``quantize``), and every other variant option sets fields of ``Config`` or
@@ -825,13 +841,7 @@ Losses
 ~~~~~~
 
 Losses are in dB, for seed 1 and seed 2, and the difference between the two
-is the seed spread. Rows marked (30) were measured with seed 1 only and
-``--min-errors 30``, in one run per size (``--start 0.7 --stop 1.6`` at
-K=1024, ``--start 0.6 --stop 1.3`` at K=6144) with the RTL numerics as a
-reference row. They show direction rather than a figure to compare with the
-limit. In those runs the RTL numerics lost 0.152 dB at K=1024 and 0.186 dB at
-K=6144. "Same counts" means the variant had the error and block counts of the
-RTL numerics at every point of that run.
+is the seed spread.
 
 .. list-table::
    :header-rows: 1
@@ -840,7 +850,41 @@ RTL numerics at every point of that run.
      - Options
      - K=1024
      - K=6144
-   * - RTL numerics
+   * - RTL numerics (``ACQ_LEN`` 8)
+     - none
+     - 0.084, 0.077
+     - 0.065, 0.065
+   * - Acquisition over 16 steps
+     - ``--acquisition-len 16``
+     - 0.056, 0.057
+     - 0.031, 0.035
+
+The RTL numerics lose at most 0.084 dB, within the 0.15 dB limit at both
+sizes and with both seeds. No run counted a modulo or range violation.
+
+Attribution without acquisition
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows below were measured on the numerics without acquisition, which the
+RTL used before ``ACQ_LEN`` was added. Each row is reproduced by
+``--no-acquisition`` followed by its options, except the two rows of the
+removed option ``--acquire-every-half``. Rows marked (30) were measured with
+seed 1 only and ``--min-errors 30``, in one run per size (``--start 0.7
+--stop 1.6`` at K=1024, ``--start 0.6 --stop 1.3`` at K=6144) with the
+numerics without acquisition as a reference row. They show direction rather
+than a figure to compare with the limit. In those runs the numerics without
+acquisition lost 0.152 dB at K=1024 and 0.186 dB at K=6144. "Same counts"
+means the variant had the error and block counts of that reference row at
+every point of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Options after ``--no-acquisition``
+     - K=1024
+     - K=6144
+   * - No acquisition
      - none
      - 0.167, 0.147
      - 0.180, 0.188
@@ -924,17 +968,19 @@ RTL numerics at every point of that run.
      - ``--first-acquire 16``
      - 0.129, 0.123
      - 0.148, 0.147
-   * - Acquisition in every half
+   * - Acquisition in every half (option removed)
      - ``--first-acquire 16 --acquire-every-half``
      - 0.052, 0.056
      - 0.034, 0.029
-   * - Same without the lane start
+   * - Same without the lane start (option removed)
      - ``--first-acquire 16 --acquire-every-half --no-first-lane-start``
      - 0.056, 0.057
      - 0.031, 0.035
 
-The RTL numerics lose 0.157 dB at K=1024 (seed spread 0.020 dB) and
-0.184 dB at K=6144 (spread 0.008 dB), above the limit at both sizes.
+Without acquisition the decoder loses 0.157 dB at K=1024 (seed spread
+0.020 dB) and 0.184 dB at K=6144 (spread 0.008 dB), above the limit at both
+sizes. A rerun of the first row with seed 1 gave 0.167 dB at K=1024 and
+0.180 dB at K=6144 again.
 
 Quantization itself costs little. With one lane and one window the
 fixed-point decoder is within 0.01 dB of the reference at K=1024, and within
@@ -960,37 +1006,30 @@ margin there.
 Boundary acquisition
 ~~~~~~~~~~~~~~~~~~~~
 
-Two changes were measured with the same statistics. Both keep 32-step windows,
-the next-iteration store and every width.
+The RTL numerics start the backward recursion of every window, except the
+last window of lane ``P-1``, from an acquisition over the first ``ACQ_LEN``
+steps after the window end (``doc/microarchitecture.rst``, "Boundary
+metrics"). Its start is all zero in halves 0 and 1 and a normalized and
+limited vector stored by the previous half of the same code from half 2 on.
+We measured ``ACQ_LEN`` 8 and 16 with both seeds at both sizes (first table
+above).
 
-- First-half acquisition (``--first-acquire 16``). In halves 0 and 1 the
-  backward recursion of every window starts from a 16-step backward recursion
-  that begins at zero 16 steps past the window end, and lane ``p > 0`` starts
-  from a 16-step forward recursion over the last 16 steps of lane ``p-1``,
-  begun at zero. It meets the limit with both seeds, but with only 0.002 dB
-  and 0.003 dB to spare at K=6144.
-- Acquisition in every half (``--first-acquire 16 --acquire-every-half
-  --no-first-lane-start``). The same 16-step backward recursion runs in every
-  half. It begins at zero in halves 0 and 1, and from half 2 on at the
-  backward metrics that the previous half of the same code computed 16 steps
-  past the window end. Lane starts keep their present values. The loss drops
-  to about 0.06 dB at K=1024 and 0.03 dB at K=6144.
-
-In the RTL, either change needs a second radix-4 backward recursion per SISO
-that runs over the first 16 steps of the next window, or of lane ``p+1``'s
-first window for a lane's last window, before the window's own backward pass.
-That pass therefore starts 16 cycles later, after the next window's first
-eight radix-4 steps have arrived and been acquired, and the window input
-buffer and alpha stack must hold half a window more than now. Lane ``p`` also
-keeps a copy of lane ``p+1``'s first eight radix-4 inputs for its last window.
-Acquisition in every half also stores the backward metrics at step
-``w*W + 16`` of every window beside those at step ``w*W``, which doubles the
-boundary store. From the schedule of
-``doc/microarchitecture.rst``, every half with acquisition grows by 16 cycles,
-which puts the K=6144 completion spacing at six iterations at about 2880 cycles
-against the 2900-cycle limit, and first-half acquisition at about 2720 cycles.
-These figures are estimates and were not simulated. The lane start of the
-first-half change also needs eight extra radix-4 reads of lane ``p-1``'s last
-steps at the start of halves 0 and 1, which the every-half change does without.
-Neither change is in the RTL, and the model makes them only when their options
-are set.
+- We build ``ACQ_LEN`` = 8. The rule was to build 8 if it stays at or below
+  0.12 dB at both sizes and with both seeds, which leaves the seed spread, up
+  to 0.02 dB, as margin below the limit. Its largest loss is 0.084 dB
+  (K=1024, seed 1).
+- 16 steps gain another 0.02 to 0.03 dB at K=1024 and 0.03 dB at K=6144. In
+  the RTL schedule the backward pass of a window starts ``ACQ_LEN - 1``
+  cycles later than without acquisition, so 16 steps would cost eight more
+  cycles per half than 8 steps.
+- The removed research option ``--acquire-every-half`` gave 0.052, 0.056 dB
+  and 0.034, 0.029 dB with 16 steps. It differed from the RTL numerics in two
+  ways. The acquisition before a short last window ran over that window and
+  then on into lane ``p+1``, and the vectors it stored at ``w*W + 16`` were
+  neither normalized nor limited. At 16 steps the RTL numerics come within
+  0.006 dB of it at both sizes and with both seeds.
+- ``--first-exact`` and ``--first-acquire`` only replace the zero boundary
+  values of halves 0 and 1, so they remain for the numerics without
+  acquisition and need ``--no-acquisition``. With acquisition, halves 0 and 1
+  start every acquisition from zero (or from the tail metrics) and the lane
+  starts stay zero.
