@@ -1,4 +1,4 @@
-// Backward metrics at window boundaries from the previous half of each code.
+// Backward start vectors of the acquisitions from the previous half of each code.
 
 module htd_nii_store
   import htd_pkg::*;
@@ -7,32 +7,19 @@ module htd_nii_store
     input  logic                       clk,
     input  logic                       read_en,
     input  logic                       read_code,
-    input  logic                       read_last_win,  // step-0 row of the other bank
-    input  win_t                       read_win,
-    input  logic                       read_bank,
+    input  nii_row_t                   read_row,
     input  logic                       write_en,
     input  logic                       write_code,
-    input  win_t                       write_win,
-    input  logic                       write_bank,
+    input  nii_row_t                   write_row,
     input  metric_vec_t [NUM_SISO-1:0] write_data,
     output metric_vec_t [NUM_SISO-1:0] read_data
 );
 
-  // Row 0 of bank 1 sits at WIN_MAX, which no window uses.
-  localparam int unsigned CODE_ROWS = 1 << WIN_WIDTH;
-  localparam int unsigned DEPTH = CODE_ROWS + WIN_MAX + 1;
-  localparam int unsigned ADDR_WIDTH = WIN_WIDTH + 1;
+  // Code 1 starts at the next power of two, so the address is a plain concatenation.
+  localparam int unsigned CODE_ROWS = 1 << NII_ROW_WIDTH;
+  localparam int unsigned DEPTH = CODE_ROWS + NII_CODE_ROWS;
+  localparam int unsigned ADDR_WIDTH = NII_ROW_WIDTH + 1;
   localparam int unsigned ROW_DATA_WIDTH = NUM_SISO * METRIC_VEC_WIDTH;
-
-  function automatic win_t step_zero_row(logic bank);
-    return bank ? win_t'(WIN_MAX) : '0;
-  endfunction
-
-  win_t read_row;
-  win_t write_row;
-
-  assign read_row  = read_last_win ? step_zero_row(read_bank) : read_win + 1'b1;
-  assign write_row = (write_win == '0) ? step_zero_row(write_bank) : write_win;
 
   htd_ram_1r1w #(
       .DEPTH(DEPTH),

@@ -55,6 +55,8 @@ package htd_pkg;
   localparam int unsigned WIN_STEP_WIDTH = $clog2(WIN_STEPS);
   localparam int unsigned WIN_MAX = (SEG_MAX + WINDOW_LEN - 1) / WINDOW_LEN;
   localparam int unsigned WIN_WIDTH = $clog2(WIN_MAX + 1);
+  localparam int unsigned ACQ_LEN = 8;  // trellis steps of a backward acquisition
+  localparam int unsigned ACQ_STEPS = ACQ_LEN / 2;  // radix-4 steps of a backward acquisition
 
   // CHANNEL BUFFER
   localparam int unsigned CH_PAIRS_PER_ROW = 16;

@@ -13,7 +13,12 @@ package htd_siso_pkg;
   localparam int unsigned NUM_COSTS = 4;  // index {u, c}
   localparam int unsigned NUM_GAMMAS = 16;  // index {u0, c0, u1, c1}
   localparam int unsigned NUM_CANDS = 4;  // index {u0, u1}
-  localparam int unsigned WIN_ADDR_WIDTH = WIN_STEP_WIDTH + 1;  // window step and bank
+  localparam int unsigned NUM_WIN_BANKS = 3;
+  localparam int unsigned WIN_BANK_WIDTH = 2;
+  localparam int unsigned WIN_ADDR_WIDTH = WIN_BANK_WIDTH + WIN_STEP_WIDTH;  // bank and window step
+  localparam int unsigned ACQ_IDX_WIDTH = $clog2(ACQ_STEPS);
+  localparam int unsigned NII_CODE_ROWS = WIN_MAX + 3;  // BA(1 .. WIN_MAX-1), BA(0) and B0 twice
+  localparam int unsigned NII_ROW_WIDTH = $clog2(NII_CODE_ROWS);
   localparam int signed SPREAD_MAX = 5 * DELTA;
   localparam int signed NII_METRIC_MAX = 3 * DELTA;  // stored boundary metric limit
 
@@ -22,7 +27,10 @@ package htd_siso_pkg;
   typedef logic signed [GAMMA_WIDTH-1:0] gamma_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
   typedef logic [STATE_WIDTH-1:0] state_t;
+  typedef logic [WIN_BANK_WIDTH-1:0] win_bank_t;
   typedef logic [WIN_ADDR_WIDTH-1:0] win_addr_t;
+  typedef logic [ACQ_IDX_WIDTH-1:0] acq_idx_t;
+  typedef logic [NII_ROW_WIDTH-1:0] nii_row_t;
   typedef metric_t [NUM_STATES-1:0] metric_vec_t;
   typedef cost_t [NUM_COSTS-1:0] cost_set_t;
   typedef gamma_t [NUM_GAMMAS-1:0] gamma_set_t;
@@ -40,6 +48,46 @@ package htd_siso_pkg;
   } win_entry_t;
 
   localparam int unsigned WIN_ENTRY_WIDTH = $bits(win_entry_t);
+
+  // ACQUISITION ENTRY OF ONE STEP
+  typedef struct packed {
+    apri_t apri_even;
+    apri_t apri_odd;
+    llr_t  par_even;
+    llr_t  par_odd;
+  } acq_entry_t;
+
+  typedef acq_entry_t [ACQ_STEPS-1:0] acq_buf_t;
+
+  // LANE CONTROLS FROM THE SEQUENCER
+  typedef struct packed {
+    logic      in_valid;
+    win_addr_t in_addr;
+    logic      next_wr_en;
+    logic      head_wr_en;
+    logic      fwd_en_s1;
+    logic      fwd_en_s2;
+    logic      alpha_load;
+    logic      fwd_en_s3;
+    win_addr_t fwd_addr_s3;
+    logic      acq_gamma_en;
+    acq_idx_t  acq_idx;
+    logic      acq_from_head;
+    logic      acq_load;
+    logic      acq_acs_en;
+    logic      win_rd_en;
+    win_addr_t win_rd_addr;
+    logic      bwd_en_s1;
+    logic      bwd_en_s2;
+    logic      stack_rd_en;
+    win_addr_t stack_rd_addr;
+    logic      beta_load;
+    logic      bwd_en_s3;
+    logic      bwd_capture_s3;
+    logic      bwd_en_s4;
+    logic      bwd_en_s5;
+    logic      bwd_en_s6;
+  } lane_ctrl_t;
   localparam int unsigned METRIC_VEC_WIDTH = $bits(metric_vec_t);
 
   // TRELLIS
@@ -121,6 +169,20 @@ package htd_siso_pkg;
     metric_t distance;
     distance = metric - minimum;
     return (distance > metric_t'(NII_METRIC_MAX)) ? metric_t'(NII_METRIC_MAX) : distance;
+  endfunction
+
+  // BOUNDARY STORE ROWS OF ONE CODE
+  // BA(v) of window v >= 1 sits in row v. BA(0) of bank 0 takes row 0, which no BA(v) uses, and
+  // that of bank 1 row WIN_MAX. B0 follows in rows WIN_MAX+1 and WIN_MAX+2.
+  function automatic nii_row_t nii_ba_row(win_t win, logic bank);
+    if (win == '0) begin
+      return bank ? nii_row_t'(WIN_MAX) : '0;
+    end
+    return nii_row_t'(win);
+  endfunction
+
+  function automatic nii_row_t nii_b0_row(logic bank);
+    return nii_row_t'(WIN_MAX + 1) + nii_row_t'(bank);
   endfunction
 
   function automatic logic spread_within(metric_t a, metric_t b);
