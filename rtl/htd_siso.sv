@@ -21,8 +21,20 @@ module htd_siso
     input  metric_vec_t alpha_init,
     input  logic        fwd_en_s3,
     input  win_addr_t   fwd_addr_s3,
-    input  logic        fwd_win_end_s3,
     output metric_vec_t alpha_final,
+
+    // BACKWARD ACQUISITION
+    input  logic        next_wr_en,      // step among the first ACQ_STEPS of its window
+    input  logic        head_wr_en,      // step among the first ACQ_STEPS of the lane
+    output acq_buf_t    head,
+    input  acq_buf_t    neighbour_head,  // head of the lane above
+    input  logic        acq_gamma_en,
+    input  acq_idx_t    acq_idx,
+    input  logic        acq_from_head,
+    input  logic        acq_load,
+    input  metric_vec_t acq_start,
+    input  logic        acq_acs_en,
+    output metric_vec_t acq_metric,
 
     // BACKWARD RECURSION
     input  logic        win_rd_en,
@@ -34,8 +46,7 @@ module htd_siso
     input  logic        beta_load,
     input  metric_vec_t beta_init,
     input  logic        bwd_en_s3,
-    input  logic        bwd_first_s3,
-    input  logic        bwd_win_end_s3,
+    input  logic        bwd_capture_s3,
     output metric_vec_t beta_end,
 
     // SOFT OUTPUT
@@ -48,10 +59,12 @@ module htd_siso
     output logic fwd_spread_ok,
     output logic fwd_select_ok,
     output logic bwd_spread_ok,
-    output logic bwd_select_ok
+    output logic bwd_select_ok,
+    output logic acq_spread_ok,
+    output logic acq_select_ok
 );
 
-  localparam int unsigned WIN_DEPTH = 2 * WIN_STEPS;
+  localparam int unsigned WIN_DEPTH = NUM_WIN_BANKS * WIN_STEPS;
   localparam int unsigned RAW_SUM_WIDTH = ((EXT_WIDTH > LLR_WIDTH) ? EXT_WIDTH : LLR_WIDTH) + 1;
 
   typedef logic signed [RAW_SUM_WIDTH-1:0] raw_sum_t;
@@ -81,7 +94,13 @@ module htd_siso
   gamma_set_t fwd_gamma_s3;
   metric_vec_t alpha_q;
   metric_vec_t alpha_next;
-  metric_vec_t alpha_end_q;
+  acq_entry_t acq_entry_d;
+  acq_buf_t next_q;
+  acq_buf_t head_q;
+  acq_entry_t acq_entry;
+  gamma_set_t acq_gamma_q;
+  metric_vec_t acq_q;
+  metric_vec_t acq_next;
   win_entry_t win_rd_entry;
   cost_set_t bwd_cost_even_s2;
   cost_set_t bwd_cost_odd_s2;
@@ -94,7 +113,6 @@ module htd_siso
   metric_vec_t beta_next;
   metric_vec_t beta_end_q;
   metric_vec_t stack_rd_alpha;
-  metric_vec_t llr_alpha;
 
   // A PRIORI SUM
   // Half 0 takes the systematic LLRs from the channel buffer and no a priori value.
@@ -172,12 +190,6 @@ module htd_siso
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fwd_en_s3 && fwd_win_end_s3) begin
-      alpha_end_q <= alpha_q;
-    end
-  end
-
   assign alpha_final = alpha_q;
 
   // ALPHA STACK
@@ -195,6 +207,61 @@ module htd_siso
       .read_addr (stack_rd_addr),
       .read_data (stack_rd_alpha)
   );
+
+  // ACQUISITION BUFFERS
+  assign acq_entry_d = '{
+          apri_even: entry_d.apri_even,
+          apri_odd: entry_d.apri_odd,
+          par_even: entry_d.par_even,
+          par_odd: entry_d.par_odd
+      };
+
+  always_ff @(posedge clk) begin
+    if (next_wr_en) begin
+      next_q[acq_idx_t'(in_addr)] <= acq_entry_d;
+    end
+    if (head_wr_en) begin
+      head_q[acq_idx_t'(in_addr)] <= acq_entry_d;
+    end
+  end
+
+  assign head = head_q;
+
+  // ACQUISITION BRANCH COSTS
+  assign acq_entry = acq_from_head ? neighbour_head[acq_idx] : next_q[acq_idx];
+
+  always_ff @(posedge clk) begin
+    if (acq_gamma_en) begin
+      acq_gamma_q <= gamma_set(
+          cost_set(
+              acq_entry.apri_even, acq_entry.par_even
+          ),
+          cost_set(
+              acq_entry.apri_odd, acq_entry.par_odd)
+      );
+    end
+  end
+
+  // ACQUISITION RECURSION
+  htd_siso_acs #(
+      .BACKWARD(1'b1)
+  ) u_acq_acs (
+      .metric_in (acq_q),
+      .gamma     (acq_gamma_q),
+      .metric_out(acq_next),
+      .spread_ok (acq_spread_ok),
+      .select_ok (acq_select_ok)
+  );
+
+  always_ff @(posedge clk) begin
+    if (acq_load) begin
+      acq_q <= acq_start;
+    end else if (acq_acs_en) begin
+      acq_q <= acq_next;
+    end
+  end
+
+  assign acq_metric = acq_q;
 
   // BACKWARD BRANCH COSTS
   always_ff @(posedge clk) begin
@@ -215,8 +282,8 @@ module htd_siso
   end
 
   // BACKWARD RECURSION
-  // A window start loads the boundary metrics over the last step of the window before, whose
-  // result is only needed in beta_end.
+  // A window start loads its acquisition result over the last step of the window before, whose
+  // result is no longer needed.
   htd_siso_acs #(
       .BACKWARD(1'b1)
   ) u_bwd_acs (
@@ -236,17 +303,14 @@ module htd_siso
   end
 
   always_ff @(posedge clk) begin
-    if (bwd_en_s3 && bwd_win_end_s3) begin
+    if (bwd_en_s3 && bwd_capture_s3) begin
       beta_end_q <= beta_next;
     end
   end
 
-  assign beta_end  = beta_end_q;
+  assign beta_end = beta_end_q;
 
   // SOFT OUTPUT
-  // The window's top step is still on its way into the stack, so it takes the captured copy.
-  assign llr_alpha = bwd_first_s3 ? alpha_end_q : stack_rd_alpha;
-
   htd_siso_llr u_llr (
       .clk      (clk),
       .s1_en    (bwd_en_s3),
@@ -254,7 +318,7 @@ module htd_siso
       .s3_en    (bwd_en_s5),
       .out_en   (bwd_en_s6),
       .scale_off(scale_off),
-      .alpha    (llr_alpha),
+      .alpha    (stack_rd_alpha),
       .beta     (beta_q),
       .cost_even(bwd_cost_even_s3),
       .cost_odd (bwd_cost_odd_s3),
