@@ -19,6 +19,7 @@ rtl/htd_siso_llr.sv
 rtl/htd_tail_metric.sv
 rtl/htd_nii_store.sv
 rtl/htd_siso.sv
+rtl/htd_siso_seq.sv
 rtl/htd_siso_array.sv
 rtl/htd_ext_mem.sv
 rtl/htd_crc_mul_x.sv

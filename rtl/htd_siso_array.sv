@@ -26,16 +26,8 @@ module htd_siso_array
 
   typedef logic [WIN_STEP_WIDTH-1:0] win_step_t;
 
-  function automatic logic win_top(win_step_t offset);
-    return &offset;
-  endfunction
-
   function automatic logic win_bottom(win_step_t offset);
     return (offset == '0);
-  endfunction
-
-  function automatic win_t win_index(step_t step);
-    return win_t'(step >> WIN_STEP_WIDTH);
   endfunction
 
   function automatic metric_vec_t known_state_zero();
@@ -47,73 +39,47 @@ module htd_siso_array
   endfunction
 
   typedef struct packed {
-    logic code;
-    logic bank;
-    win_t win;
+    logic     code;
+    nii_row_t row;
   } nii_addr_t;
 
   logic code;
   logic [NUM_SISO-1:0] lane_active;
   logic [NUM_SISO-1:0] lane_tail;
 
-  // Step input
-  logic in_valid;
-  logic in_win_end;
-
-  // Forward pipeline
-  logic fwd_valid_s1;
-  step_t fwd_step_s1;
-  logic fwd_last_s1;
-  logic fwd_valid_s2;
-  step_t fwd_step_s2;
-  logic fwd_last_s2;
-  logic fwd_valid_s3;
-  // verilator lint_off UNUSEDSIGNAL
-  // The upper bits are read only by the bound checker.
-  step_t fwd_step_s3;
-  // verilator lint_on UNUSEDSIGNAL
-  logic fwd_last_s3;
+  // Sequencer
+  lane_ctrl_t lane_ctrl;
   logic fwd_final_s4;
-  logic alpha_load;
-
-  // Window reader
-  logic rd_active_q;
-  step_t rd_step_q;
-  logic rd_first_q;
-  logic rd_last_win_q;
-  logic pend_valid_q;
-  step_t pend_step_q;
-  logic pend_last_win_q;
-  logic rd_done;
-  logic rd_free;
-  logic start_pend;
-  logic start_event;
-
-  // Backward pipeline
-  logic bwd_valid_s1;
-  step_t bwd_step_s1;
-  logic bwd_first_s1;
-  logic bwd_last_win_s1;
-  logic bwd_valid_s2;
-  step_t bwd_step_s2;
-  logic bwd_first_s2;
   logic bwd_last_win_s2;
-  logic bwd_valid_s3;
-  step_t bwd_step_s3;
-  logic bwd_first_s3;
-  logic bwd_last_win_s3;
-  logic bwd_valid_s4;
-  step_t bwd_step_s4;
-  logic bwd_last_win_s4;
-  logic bwd_valid_s5;
-  step_t bwd_step_s5;
-  logic bwd_last_win_s5;
-  logic bwd_valid_s6;
-  step_t bwd_step_s6;
-  logic bwd_last_win_s6;
-  logic out_valid_q;
-  step_t out_step_q;
-  logic out_last_win_q;
+  logic nii_rd_en;
+  nii_row_t nii_rd_row;
+  logic acq_start_zero;
+  logic acq_start_own;
+  logic acq_start_lane_end;
+  logic nii_ba_capture;
+  logic nii_b0_capture;
+  nii_row_t nii_capture_row;
+  logic out_valid;
+  logic out_last_win;
+  step_t out_step;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the checker and the cover points.
+  step_t fwd_step;
+  logic rd_req;
+  step_t rd_req_top;
+  logic start_event;
+  logic rd_active;
+  logic pend_valid;
+  logic acq_dispatch;
+  logic acq_hold;
+  logic acq_queue_overflow;
+  logic acq_busy;
+  logic acq_queued;
+  step_t acq_top;
+  logic acq_acs_last;
+  logic acq_acs_head;
+  logic [NUM_WIN_BANKS-1:0] win_bank_held;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Boundary metrics
   logic nii_end_valid_q;
@@ -127,8 +93,15 @@ module htd_siso_array
   metric_vec_t [NUM_CODES-1:0][NUM_SISO-1:0] alpha_bound_q;
   metric_vec_t [NUM_SISO-1:0] alpha_init;
   metric_vec_t [NUM_SISO-1:0] alpha_final;
+  metric_vec_t [NUM_SISO-1:0] acq_start;
+  metric_vec_t [NUM_SISO-1:0] acq_metric;
   metric_vec_t [NUM_SISO-1:0] beta_init;
   metric_vec_t [NUM_SISO-1:0] beta_end;
+  // verilator lint_off UNUSEDSIGNAL
+  // No lane reads the head of lane 0.
+  acq_buf_t [NUM_SISO-1:0] head;
+  // verilator lint_on UNUSEDSIGNAL
+  acq_buf_t [NUM_SISO-1:0] neighbour_head;
 
   // Lane outputs and check flags
   siso_lane_out_t [NUM_SISO-1:0] lane_out;
@@ -138,6 +111,8 @@ module htd_siso_array
   logic [NUM_SISO-1:0] fwd_select_ok;
   logic [NUM_SISO-1:0] bwd_spread_ok;
   logic [NUM_SISO-1:0] bwd_select_ok;
+  logic [NUM_SISO-1:0] acq_spread_ok;
+  logic [NUM_SISO-1:0] acq_select_ok;
   // verilator lint_on UNUSEDSIGNAL
 
   assign code = ctrl_half_cfg.interleaved;
@@ -147,193 +122,47 @@ module htd_siso_array
     assign lane_tail[lane]   = (lane == (1 << ctrl_job_cfg.log2p) - 1);
   end
 
-  // STEP INPUT
-  assign in_valid   = perm_siso_rd.valid && !ctrl_dp_flush;
-  assign in_win_end = in_valid && (win_top(win_step_t'(perm_siso_rd.step)) || perm_siso_rd.last);
-
-  // FORWARD PIPELINE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_valid_s1 <= 1'b0;
-      fwd_valid_s2 <= 1'b0;
-      fwd_valid_s3 <= 1'b0;
-      fwd_final_s4 <= 1'b0;
-    end else if (ctrl_dp_flush) begin
-      fwd_valid_s1 <= 1'b0;
-      fwd_valid_s2 <= 1'b0;
-      fwd_valid_s3 <= 1'b0;
-      fwd_final_s4 <= 1'b0;
-    end else begin
-      fwd_valid_s1 <= in_valid;
-      fwd_valid_s2 <= fwd_valid_s1;
-      fwd_valid_s3 <= fwd_valid_s2;
-      fwd_final_s4 <= fwd_valid_s3 && fwd_last_s3;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_step_s1 <= '0;
-      fwd_last_s1 <= 1'b0;
-      fwd_step_s2 <= '0;
-      fwd_last_s2 <= 1'b0;
-      fwd_step_s3 <= '0;
-      fwd_last_s3 <= 1'b0;
-    end else begin
-      if (in_valid) begin
-        fwd_step_s1 <= perm_siso_rd.step;
-        fwd_last_s1 <= perm_siso_rd.last;
-      end
-      if (fwd_valid_s1) begin
-        fwd_step_s2 <= fwd_step_s1;
-        fwd_last_s2 <= fwd_last_s1;
-      end
-      if (fwd_valid_s2) begin
-        fwd_step_s3 <= fwd_step_s2;
-        fwd_last_s3 <= fwd_last_s2;
-      end
-    end
-  end
-
-  assign alpha_load = fwd_valid_s2 && (fwd_step_s2 == '0);
-
-  // WINDOW READER
-  // A complete window is read back in descending step order from the cycle after its top step
-  // was written. Only a last window shorter than the one before it has to wait, so a single
-  // pending entry is enough.
-  assign rd_done = rd_active_q && win_bottom(win_step_t'(rd_step_q));
-  assign rd_free = !rd_active_q || rd_done;
-  assign start_pend = rd_free && pend_valid_q;
-  assign start_event = rd_free && !pend_valid_q && in_win_end;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_active_q <= 1'b0;
-      rd_step_q <= '0;
-      rd_first_q <= 1'b0;
-      rd_last_win_q <= 1'b0;
-    end else if (ctrl_dp_flush) begin
-      rd_active_q <= 1'b0;
-      rd_first_q  <= 1'b0;
-    end else if (start_pend) begin
-      rd_active_q <= 1'b1;
-      rd_step_q <= pend_step_q;
-      rd_first_q <= 1'b1;
-      rd_last_win_q <= pend_last_win_q;
-    end else if (start_event) begin
-      rd_active_q <= 1'b1;
-      rd_step_q <= perm_siso_rd.step;
-      rd_first_q <= 1'b1;
-      rd_last_win_q <= perm_siso_rd.last;
-    end else if (rd_done) begin
-      rd_active_q <= 1'b0;
-      rd_first_q  <= 1'b0;
-    end else if (rd_active_q) begin
-      rd_step_q  <= rd_step_q - 1'b1;
-      rd_first_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_valid_q <= 1'b0;
-      pend_step_q <= '0;
-      pend_last_win_q <= 1'b0;
-    end else if (ctrl_dp_flush) begin
-      pend_valid_q <= 1'b0;
-    end else if (in_win_end && !start_event) begin
-      pend_valid_q <= 1'b1;
-      pend_step_q <= perm_siso_rd.step;
-      pend_last_win_q <= perm_siso_rd.last;
-    end else if (start_pend) begin
-      pend_valid_q <= 1'b0;
-    end
-  end
-
-  // BACKWARD PIPELINE
-  // s1 window buffer data, s2 branch costs, s3 backward step and first soft output stage,
-  // s4 to s6 soft output, then siso_out.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bwd_valid_s1 <= 1'b0;
-      bwd_valid_s2 <= 1'b0;
-      bwd_valid_s3 <= 1'b0;
-      bwd_valid_s4 <= 1'b0;
-      bwd_valid_s5 <= 1'b0;
-      bwd_valid_s6 <= 1'b0;
-      out_valid_q  <= 1'b0;
-    end else if (ctrl_dp_flush) begin
-      bwd_valid_s1 <= 1'b0;
-      bwd_valid_s2 <= 1'b0;
-      bwd_valid_s3 <= 1'b0;
-      bwd_valid_s4 <= 1'b0;
-      bwd_valid_s5 <= 1'b0;
-      bwd_valid_s6 <= 1'b0;
-      out_valid_q  <= 1'b0;
-    end else begin
-      bwd_valid_s1 <= rd_active_q;
-      bwd_valid_s2 <= bwd_valid_s1;
-      bwd_valid_s3 <= bwd_valid_s2;
-      bwd_valid_s4 <= bwd_valid_s3;
-      bwd_valid_s5 <= bwd_valid_s4;
-      bwd_valid_s6 <= bwd_valid_s5;
-      out_valid_q  <= bwd_valid_s6;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bwd_step_s1 <= '0;
-      bwd_first_s1 <= 1'b0;
-      bwd_last_win_s1 <= 1'b0;
-      bwd_step_s2 <= '0;
-      bwd_first_s2 <= 1'b0;
-      bwd_last_win_s2 <= 1'b0;
-      bwd_step_s3 <= '0;
-      bwd_first_s3 <= 1'b0;
-      bwd_last_win_s3 <= 1'b0;
-      bwd_step_s4 <= '0;
-      bwd_last_win_s4 <= 1'b0;
-      bwd_step_s5 <= '0;
-      bwd_last_win_s5 <= 1'b0;
-      bwd_step_s6 <= '0;
-      bwd_last_win_s6 <= 1'b0;
-      out_step_q <= '0;
-      out_last_win_q <= 1'b0;
-    end else begin
-      if (rd_active_q) begin
-        bwd_step_s1 <= rd_step_q;
-        bwd_first_s1 <= rd_first_q;
-        bwd_last_win_s1 <= rd_last_win_q;
-      end
-      if (bwd_valid_s1) begin
-        bwd_step_s2 <= bwd_step_s1;
-        bwd_first_s2 <= bwd_first_s1;
-        bwd_last_win_s2 <= bwd_last_win_s1;
-      end
-      if (bwd_valid_s2) begin
-        bwd_step_s3 <= bwd_step_s2;
-        bwd_first_s3 <= bwd_first_s2;
-        bwd_last_win_s3 <= bwd_last_win_s2;
-      end
-      if (bwd_valid_s3) begin
-        bwd_step_s4 <= bwd_step_s3;
-        bwd_last_win_s4 <= bwd_last_win_s3;
-      end
-      if (bwd_valid_s4) begin
-        bwd_step_s5 <= bwd_step_s4;
-        bwd_last_win_s5 <= bwd_last_win_s4;
-      end
-      if (bwd_valid_s5) begin
-        bwd_step_s6 <= bwd_step_s5;
-        bwd_last_win_s6 <= bwd_last_win_s5;
-      end
-      if (bwd_valid_s6) begin
-        out_step_q <= bwd_step_s6;
-        out_last_win_q <= bwd_last_win_s6;
-      end
-    end
-  end
+  // SEQUENCER
+  htd_siso_seq u_seq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .first_of_code     (ctrl_half_cfg.first_of_code),
+      .nii_sel           (ctrl_half_cfg.nii_sel),
+      .ctrl_dp_flush     (ctrl_dp_flush),
+      .rd_valid          (perm_siso_rd.valid),
+      .rd_last           (perm_siso_rd.last),
+      .rd_step           (perm_siso_rd.step),
+      .lane_ctrl         (lane_ctrl),
+      .fwd_final_s4      (fwd_final_s4),
+      .bwd_last_win_s2   (bwd_last_win_s2),
+      .nii_rd_en         (nii_rd_en),
+      .nii_rd_row        (nii_rd_row),
+      .acq_start_zero    (acq_start_zero),
+      .acq_start_own     (acq_start_own),
+      .acq_start_lane_end(acq_start_lane_end),
+      .nii_ba_capture    (nii_ba_capture),
+      .nii_b0_capture    (nii_b0_capture),
+      .nii_capture_row   (nii_capture_row),
+      .out_valid         (out_valid),
+      .out_last_win      (out_last_win),
+      .out_step          (out_step),
+      .busy              (siso_busy),
+      .fwd_step          (fwd_step),
+      .rd_req            (rd_req),
+      .rd_req_top        (rd_req_top),
+      .start_event       (start_event),
+      .rd_active         (rd_active),
+      .pend_valid        (pend_valid),
+      .acq_dispatch      (acq_dispatch),
+      .acq_hold          (acq_hold),
+      .acq_queue_overflow(acq_queue_overflow),
+      .acq_busy          (acq_busy),
+      .acq_queued        (acq_queued),
+      .acq_top           (acq_top),
+      .acq_acs_last      (acq_acs_last),
+      .acq_acs_head      (acq_acs_head),
+      .win_bank_held     (win_bank_held)
+  );
 
   // TAIL METRICS
   htd_tail_metric u_tail_metric (
@@ -345,12 +174,12 @@ module htd_siso_array
       .tail_metric     (tail_metric)
   );
 
-  // WINDOW BOUNDARY STORE
-  // beta_end holds a window's end metrics in the cycle after its last backward step. They are
-  // normalized and limited in that cycle and written in the next, which is long before the next
-  // half of the same code reads them. Code and bank travel with the metrics so that the write
-  // never depends on the half configuration of its cycle. The minimum search, subtract and limit
-  // came to about 1.1 ns at the slow corner when synthesized on their own, so one stage is enough.
+  // BOUNDARY STORE
+  // The captured metrics are normalized and limited in the cycle after the capture and written in
+  // the next, which is long before the next half of the same code reads them. Code and row travel
+  // with the metrics so that the write never depends on the half configuration of its cycle. The
+  // minimum search, subtract and limit came to about 1.1 ns at the slow corner when synthesized on
+  // their own, so one stage is enough.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nii_end_valid_q <= 1'b0;
@@ -361,13 +190,9 @@ module htd_siso_array
       nii_end_valid_q <= 1'b0;
       nii_wr_valid_q  <= 1'b0;
     end else begin
-      nii_end_valid_q <= bwd_valid_s3 && win_bottom(win_step_t'(bwd_step_s3));
-      if (bwd_valid_s3) begin
-        nii_end_addr_q <= '{
-            code: code,
-            bank: ctrl_half_cfg.nii_sel,
-            win: win_index(bwd_step_s3)
-        };
+      nii_end_valid_q <= nii_ba_capture || nii_b0_capture;
+      if (nii_ba_capture || nii_b0_capture) begin
+        nii_end_addr_q <= '{code: code, row: nii_capture_row};
       end
       nii_wr_valid_q <= nii_end_valid_q;
       if (nii_end_valid_q) begin
@@ -394,18 +219,15 @@ module htd_siso_array
   end
 
   htd_nii_store u_nii_store (
-      .clk          (clk),
-      .read_en      (bwd_valid_s1 && bwd_first_s1),
-      .read_code    (code),
-      .read_last_win(bwd_last_win_s1),
-      .read_win     (win_index(bwd_step_s1)),
-      .read_bank    (!ctrl_half_cfg.nii_sel),
-      .write_en     (nii_wr_valid_q),
-      .write_code   (nii_wr_addr_q.code),
-      .write_win    (nii_wr_addr_q.win),
-      .write_bank   (nii_wr_addr_q.bank),
-      .write_data   (nii_wr_data_q),
-      .read_data    (nii_rd_data)
+      .clk       (clk),
+      .read_en   (nii_rd_en),
+      .read_code (code),
+      .read_row  (nii_rd_row),
+      .write_en  (nii_wr_valid_q),
+      .write_code(nii_wr_addr_q.code),
+      .write_row (nii_wr_addr_q.row),
+      .write_data(nii_wr_data_q),
+      .read_data (nii_rd_data)
   );
 
   // LANE BOUNDARY METRICS
@@ -423,24 +245,30 @@ module htd_siso_array
       assign alpha_init[lane] = ctrl_half_cfg.first_of_code ? '0 : alpha_bound_q[code][lane-1];
     end
 
-    metric_vec_t last_win_init;
+    // The top lane has no neighbour, and its results past the lane end are never used.
+    metric_vec_t above_start;
     if (lane == NUM_SISO - 1) begin : g_top
-      assign last_win_init = '0;
+      assign above_start = '0;
+      assign neighbour_head[lane] = '0;
     end else begin : g_below
-      assign last_win_init = nii_rd_data[lane+1];
+      assign above_start = nii_rd_data[lane+1];
+      assign neighbour_head[lane] = head[lane+1];
     end
 
+    // ACQUISITION START
     always_comb begin
-      if (bwd_last_win_s2 && lane_tail[lane]) begin
-        beta_init[lane] = tail_metric;
-      end else if (ctrl_half_cfg.first_of_code) begin
-        beta_init[lane] = '0;
-      end else if (bwd_last_win_s2) begin
-        beta_init[lane] = last_win_init;
+      if (acq_start_lane_end && lane_tail[lane]) begin
+        acq_start[lane] = tail_metric;
+      end else if (acq_start_zero) begin
+        acq_start[lane] = '0;
+      end else if (acq_start_own) begin
+        acq_start[lane] = nii_rd_data[lane];
       end else begin
-        beta_init[lane] = nii_rd_data[lane];
+        acq_start[lane] = above_start;
       end
     end
+
+    assign beta_init[lane] = (bwd_last_win_s2 && lane_tail[lane]) ? tail_metric : acq_metric[lane];
   end
 
   // LANES
@@ -449,52 +277,61 @@ module htd_siso_array
         .clk           (clk),
         .first_half    (ctrl_half_cfg.first_half),
         .scale_off     (ctrl_job_cfg.desc.scale_off),
-        .in_valid      (in_valid),
-        .in_addr       (win_addr_t'(perm_siso_rd.step)),
+        .in_valid      (lane_ctrl.in_valid),
+        .in_addr       (lane_ctrl.in_addr),
         .rd_pair       (perm_siso_rd.lane[lane]),
         .chan          (loader_siso_chan[lane]),
-        .fwd_en_s1     (fwd_valid_s1),
-        .fwd_en_s2     (fwd_valid_s2),
-        .alpha_load    (alpha_load),
+        .fwd_en_s1     (lane_ctrl.fwd_en_s1),
+        .fwd_en_s2     (lane_ctrl.fwd_en_s2),
+        .alpha_load    (lane_ctrl.alpha_load),
         .alpha_init    (alpha_init[lane]),
-        .fwd_en_s3     (fwd_valid_s3),
-        .fwd_addr_s3   (win_addr_t'(fwd_step_s3)),
-        .fwd_win_end_s3(win_top(win_step_t'(fwd_step_s3)) || fwd_last_s3),
+        .fwd_en_s3     (lane_ctrl.fwd_en_s3),
+        .fwd_addr_s3   (lane_ctrl.fwd_addr_s3),
         .alpha_final   (alpha_final[lane]),
-        .win_rd_en     (rd_active_q),
-        .win_rd_addr   (win_addr_t'(rd_step_q)),
-        .bwd_en_s1     (bwd_valid_s1),
-        .bwd_en_s2     (bwd_valid_s2),
-        .stack_rd_en   (bwd_valid_s2 && !bwd_first_s2),
-        .stack_rd_addr (win_addr_t'(bwd_step_s2)),
-        .beta_load     (bwd_valid_s2 && bwd_first_s2),
+        .next_wr_en    (lane_ctrl.next_wr_en),
+        .head_wr_en    (lane_ctrl.head_wr_en),
+        .head          (head[lane]),
+        .neighbour_head(neighbour_head[lane]),
+        .acq_gamma_en  (lane_ctrl.acq_gamma_en),
+        .acq_idx       (lane_ctrl.acq_idx),
+        .acq_from_head (lane_ctrl.acq_from_head),
+        .acq_load      (lane_ctrl.acq_load),
+        .acq_start     (acq_start[lane]),
+        .acq_acs_en    (lane_ctrl.acq_acs_en),
+        .acq_metric    (acq_metric[lane]),
+        .win_rd_en     (lane_ctrl.win_rd_en),
+        .win_rd_addr   (lane_ctrl.win_rd_addr),
+        .bwd_en_s1     (lane_ctrl.bwd_en_s1),
+        .bwd_en_s2     (lane_ctrl.bwd_en_s2),
+        .stack_rd_en   (lane_ctrl.stack_rd_en),
+        .stack_rd_addr (lane_ctrl.stack_rd_addr),
+        .beta_load     (lane_ctrl.beta_load),
         .beta_init     (beta_init[lane]),
-        .bwd_en_s3     (bwd_valid_s3),
-        .bwd_first_s3  (bwd_first_s3),
-        .bwd_win_end_s3(win_bottom(win_step_t'(bwd_step_s3))),
+        .bwd_en_s3     (lane_ctrl.bwd_en_s3),
+        .bwd_capture_s3(lane_ctrl.bwd_capture_s3),
         .beta_end      (beta_end[lane]),
-        .bwd_en_s4     (bwd_valid_s4),
-        .bwd_en_s5     (bwd_valid_s5),
-        .bwd_en_s6     (bwd_valid_s6),
+        .bwd_en_s4     (lane_ctrl.bwd_en_s4),
+        .bwd_en_s5     (lane_ctrl.bwd_en_s5),
+        .bwd_en_s6     (lane_ctrl.bwd_en_s6),
         .lane_out      (lane_out[lane]),
         .fwd_spread_ok (fwd_spread_ok[lane]),
         .fwd_select_ok (fwd_select_ok[lane]),
         .bwd_spread_ok (bwd_spread_ok[lane]),
-        .bwd_select_ok (bwd_select_ok[lane])
+        .bwd_select_ok (bwd_select_ok[lane]),
+        .acq_spread_ok (acq_spread_ok[lane]),
+        .acq_select_ok (acq_select_ok[lane])
     );
   end
 
   // OUTPUT
   always_comb begin
-    siso_out.valid = out_valid_q;
-    siso_out.last = out_valid_q && out_last_win_q && win_bottom(win_step_t'(out_step_q));
-    siso_out.step = out_step_q;
-    siso_out.win_end = out_valid_q && win_bottom(win_step_t'(out_step_q));
+    siso_out.valid = out_valid;
+    siso_out.last = out_valid && out_last_win && win_bottom(win_step_t'(out_step));
+    siso_out.step = out_step;
+    siso_out.win_end = out_valid && win_bottom(win_step_t'(out_step));
     for (int unsigned lane = 0; lane < NUM_SISO; lane++) begin
       siso_out.lane[lane] = lane_active[lane] ? lane_out[lane] : '0;
     end
   end
-
-  assign siso_busy = fwd_valid_s3 || bwd_valid_s3;
 
 endmodule

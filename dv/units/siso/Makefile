@@ -10,7 +10,7 @@ SEED ?= 1
 JOBS ?= 2
 
 RTL_FILES := $(addprefix $(RTL_DIR)/,htd_pkg.sv htd_siso_pkg.sv htd_ram_1r1w.sv htd_siso_acs.sv \
-  htd_siso_llr.sv htd_tail_metric.sv htd_nii_store.sv htd_siso.sv htd_siso_array.sv \
+  htd_siso_llr.sv htd_tail_metric.sv htd_nii_store.sv htd_siso.sv htd_siso_seq.sv htd_siso_array.sv \
   checkers/htd_siso_array_checker.sv checkers/htd_siso_array_bind.sv)
 TB_FILES := $(UNIT_DIR)/tb_siso_array_top.sv $(UNIT_DIR)/tb_siso_array.cpp
 LIMIT_RTL_FILES := $(addprefix $(RTL_DIR)/,htd_pkg.sv htd_siso_pkg.sv)
