@@ -20,19 +20,35 @@ module htd_siso_array_checker
     input siso_out_t siso_out,
     input logic siso_busy,
     input logic [NUM_SISO-1:0] lane_active,
-    input logic in_win_end,  // input completes a window
+    input logic [NUM_SISO-1:0] lane_tail,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only some of the lane controls are checked.
+    input lane_ctrl_t lane_ctrl,
+    // verilator lint_on UNUSEDSIGNAL
+    input step_t fwd_step,  // forward step written to the alpha stack
+    input logic rd_req,  // acquisition asks for the reader
+    input step_t rd_req_top,  // top step of that window
     input logic start_event,  // that window is read back from the next cycle
     input logic rd_active,
-    input step_t rd_step,
     input logic pend_valid,
-    input step_t pend_step,
+    input logic acq_dispatch,
+    input logic acq_queue_overflow,
+    input logic acq_busy,
+    input step_t acq_top,  // top step of the window of the running acquisition
+    input logic acq_acs_last,
+    input logic acq_acs_head,  // last-window acquisition over the head of the lane above
+    input logic [NUM_WIN_BANKS-1:0] win_bank_held,
     input logic fwd_valid,  // forward recursion step
     input logic bwd_valid,  // backward recursion step
     input logic [NUM_SISO-1:0] fwd_spread_ok,
     input logic [NUM_SISO-1:0] fwd_select_ok,
     input logic [NUM_SISO-1:0] bwd_spread_ok,
     input logic [NUM_SISO-1:0] bwd_select_ok,
-    input metric_vec_t [NUM_SISO-1:0] beta_end,  // window end metrics before the limit
+    input logic [NUM_SISO-1:0] acq_spread_ok,
+    input logic [NUM_SISO-1:0] acq_select_ok,
+    input metric_vec_t [NUM_SISO-1:0] beta_end,  // captured metrics before the limit
+    input logic nii_ba_capture,
+    input logic nii_b0_capture,
     input logic nii_wr_valid,  // boundary metric store write
     input metric_vec_t [NUM_SISO-1:0] nii_wr_data
 );
@@ -40,7 +56,8 @@ module htd_siso_array_checker
   // verilator lint_off SYNCASYNCNET
   // The assertions sample the asynchronous reset of the unit synchronously.
 
-  localparam int unsigned OUTPUT_LATENCY = 8;  // window top input to its first output
+  localparam int unsigned OUTPUT_LATENCY = 8;  // reader start to the window's first output
+  localparam int unsigned STACK_READ_DELAY = 3;  // reader request to the earliest stack read
 
   typedef logic [WIN_STEP_WIDTH-1:0] win_step_t;
 
@@ -50,10 +67,6 @@ module htd_siso_array_checker
 
   function automatic logic win_bottom(win_step_t offset);
     return (offset == '0);
-  endfunction
-
-  function automatic logic same_bank(step_t a, step_t b);
-    return a[WIN_STEP_WIDTH] == b[WIN_STEP_WIDTH];
   endfunction
 
   function automatic step_t win_top_step(win_t win, step_t last_step);
@@ -132,6 +145,64 @@ module htd_siso_array_checker
     end
   end
 
+  // FORWARD STEPS OF THE HALF IN THE ALPHA STACK
+  logic  fwd_written_q;
+  step_t fwd_written_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_written_q <= 1'b0;
+      fwd_written_step_q <= '0;
+    end else if (ctrl_half_start || ctrl_dp_flush) begin
+      fwd_written_q <= 1'b0;
+    end else if (lane_ctrl.fwd_en_s3) begin
+      fwd_written_q <= 1'b1;
+      fwd_written_step_q <= fwd_step;
+    end
+  end
+
+  // ACQUISITION BUFFERS WRITTEN IN THE HALF
+  logic [ACQ_STEPS-1:0] next_written_q;
+  win_t [ACQ_STEPS-1:0] next_win_q;
+  logic [ACQ_STEPS-1:0] head_written_q;
+  acq_idx_t in_idx;
+
+  assign in_idx = acq_idx_t'(perm_siso_rd.step);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_written_q <= '0;
+      next_win_q <= '0;
+      head_written_q <= '0;
+    end else if (ctrl_half_start) begin
+      next_written_q <= '0;
+      head_written_q <= '0;
+    end else begin
+      if (lane_ctrl.next_wr_en) begin
+        next_written_q[in_idx] <= 1'b1;
+        next_win_q[in_idx] <= win_index(perm_siso_rd.step);
+      end
+      if (lane_ctrl.head_wr_en) begin
+        head_written_q[in_idx] <= 1'b1;
+      end
+    end
+  end
+
+  // ACQUISITION RESULT WAITING FOR ITS WINDOW
+  logic acq_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_ready_q <= 1'b0;
+    end else if (ctrl_dp_flush) begin
+      acq_ready_q <= 1'b0;
+    end else if (lane_ctrl.acq_acs_en && acq_acs_last) begin
+      acq_ready_q <= 1'b1;
+    end else if (lane_ctrl.beta_load) begin
+      acq_ready_q <= 1'b0;
+    end
+  end
+
   // STEP INPUT
   a_in_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_dp_flush)
@@ -149,30 +220,60 @@ module htd_siso_array_checker
   // WINDOW BUFFER AND READER
   a_win_buf_not_in_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    perm_siso_rd.valid |->
-      !(rd_active && same_bank(
-      rd_step, perm_siso_rd.step
-  )) && !(pend_valid && same_bank(
-      pend_step, perm_siso_rd.step
-  )))
-  else $error("siso window buffer bank written while it is read");
+    lane_ctrl.in_valid |-> !win_bank_held[lane_ctrl.in_addr[WIN_ADDR_WIDTH-1:WIN_STEP_WIDTH]])
+  else $error("siso window buffer bank written while a window in it waits or is read");
 
   a_single_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) in_win_end |-> !pend_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> !pend_valid)
   else $error("siso second window waiting for the backward unit");
-
-  a_full_window_starts :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_win_end && !perm_siso_rd.last |-> start_event)
-  else $error("siso full window not started at once");
 
   a_window_latency :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_dp_flush)
     start_event |-> ##OUTPUT_LATENCY
       siso_out.valid && (siso_out.step == $past(
-      perm_siso_rd.step, OUTPUT_LATENCY
+      rd_req_top, OUTPUT_LATENCY
   )))
   else $error("siso first output of a window late");
+
+  // The alpha of a window's top step is read from the stack, so it must be there by then.
+  a_stack_top_written :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_dp_flush)
+    rd_req |-> ##STACK_READ_DELAY
+      fwd_written_q && (fwd_written_step_q >= $past(
+      rd_req_top, STACK_READ_DELAY
+  )))
+  else $error("siso window read back before its top step reached the alpha stack");
+
+  // ACQUISITION
+  a_acq_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !acq_queue_overflow)
+  else $error("siso acquisition queue overflow");
+
+  a_acq_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_dispatch |-> !lane_ctrl.acq_gamma_en)
+  else $error("siso acquisition started while another one runs");
+
+  a_acq_next_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_ctrl.acq_gamma_en && !lane_ctrl.acq_from_head |->
+      next_written_q[lane_ctrl.acq_idx] && (next_win_q[lane_ctrl.acq_idx] == win_index(
+      acq_top
+  ) + 1'b1))
+  else $error("siso acquisition read a next entry not written by the window after");
+
+  a_acq_head_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_ctrl.acq_gamma_en && lane_ctrl.acq_from_head |-> head_written_q[lane_ctrl.acq_idx])
+  else $error("siso acquisition read a head entry not written in the half");
+
+  a_acq_result_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lane_ctrl.acq_load || lane_ctrl.acq_acs_en) && acq_ready_q |-> lane_ctrl.beta_load)
+  else $error("siso acquisition result overwritten while its window waits for it");
+
+  a_beta_after_acq :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_ctrl.beta_load |-> acq_ready_q)
+  else $error("siso backward pass started before its acquisition finished");
 
   // OUTPUT ORDER
   a_out_descending :
@@ -239,7 +340,26 @@ module htd_siso_array_checker
     bwd_valid |-> &(bwd_spread_ok | ~lane_active))
   else $error("siso backward candidate spread above 5*DELTA");
 
+  // The tail lane discards its last-window acquisition, and idle lanes everything.
+  logic [NUM_SISO-1:0] acq_used;
+
+  assign acq_used = lane_active & ~(acq_acs_head ? lane_tail : '0);
+
+  a_acq_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_ctrl.acq_acs_en |-> &(acq_select_ok | ~acq_used))
+  else $error("siso acquisition compare selected not exactly one candidate");
+
+  a_acq_spread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_ctrl.acq_acs_en |-> &(acq_spread_ok | ~acq_used))
+  else $error("siso acquisition candidate spread above 5*DELTA");
+
   // BOUNDARY METRIC STORE
+  a_nii_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(nii_ba_capture && nii_b0_capture))
+  else $error("siso two boundary metric writes in one cycle");
+
   a_nii_write_limit :
   assert property (@(posedge clk) disable iff (!rst_n) nii_wr_valid |-> nii_within_limit(
       nii_wr_data
@@ -255,12 +375,12 @@ module htd_siso_array_checker
   // HALF AND JOB BOUNDARIES
   a_quiet_half_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_half_start |-> !siso_busy && !rd_active && !pend_valid && !siso_out.valid)
+    ctrl_half_start |-> !siso_busy && !rd_active && !pend_valid && !acq_busy && !siso_out.valid)
   else $error("siso half started while the previous one is in flight");
 
   a_quiet_job_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_job_start |-> !siso_busy && !rd_active && !pend_valid && !siso_out.valid)
+    ctrl_job_start |-> !siso_busy && !rd_active && !pend_valid && !acq_busy && !siso_out.valid)
   else $error("siso job started while a half is in flight");
 
 endmodule
