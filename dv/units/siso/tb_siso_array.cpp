@@ -21,7 +21,9 @@ constexpr int WINDOW_LEN = HTD_WINDOW_LEN;
 constexpr int LLR_WIDTH = HTD_LLR_WIDTH;
 constexpr int EXT_WIDTH = 8;
 constexpr int WIN_STEPS = WINDOW_LEN / 2;
-constexpr int OUTPUT_LATENCY = 8;  // window top input to its first output
+constexpr int ACQ_STEPS = 4;        // radix-4 steps of a backward acquisition
+// Window top input to its first output, with the acquisition over the next window's first steps
+constexpr int OUTPUT_LATENCY = 7 + 2 * ACQ_STEPS;
 constexpr int DRAIN_TIMEOUT = 400;
 
 // PORT ACCESS
@@ -74,7 +76,8 @@ struct TestCase {
   bool noiseless;
   bool scale_off;
   int halves;
-  int flush_half;  // half cut by a flush, or -1
+  int flush_half;       // half cut by a flush, or -1
+  int flush_step = -1;  // step of that flush, or -1 for the middle of the half
 };
 
 // HARNESS
@@ -123,7 +126,7 @@ class Bench {
                   const std::vector<int>& par, htd_model::Rng& rng);
   bool run_half(const Job& job, int half, htd_model::SisoArrayModel& model,
                 htd_model::NiiState& nii, std::vector<int>& ext_mem, std::vector<uint8_t>& hard_mem,
-                bool scale_off, bool flush, htd_model::Rng& rng);
+                bool scale_off, bool flush, int flush_step, htd_model::Rng& rng);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_siso_array_top> top_;
@@ -259,7 +262,7 @@ void Bench::sample() {
 
 bool Bench::run_half(const Job& job, int half, htd_model::SisoArrayModel& model,
                      htd_model::NiiState& nii, std::vector<int>& ext_mem,
-                     std::vector<uint8_t>& hard_mem, bool scale_off, bool flush,
+                     std::vector<uint8_t>& hard_mem, bool scale_off, bool flush, int flush_step,
                      htd_model::Rng& rng) {
   const int code = half & 1;
   const int k = job.k;
@@ -323,9 +326,9 @@ bool Bench::run_half(const Job& job, int half, htd_model::SisoArrayModel& model,
   for (int gap = 1 + static_cast<int>(rng.next_u64() % 3); gap > 0; --gap) cycle();
 
   monitor_on_ = true;
-  const int flush_step = flush ? job.steps / 2 : -1;
+  const int flush_at = !flush ? -1 : (flush_step >= 0 ? flush_step : job.steps / 2);
   for (int step = 0; step < job.steps; ++step) {
-    if (step == flush_step) {
+    if (step == flush_at) {
       // An output in the flush cycle itself is still checked, nothing may follow it.
       idle_inputs();
       top_->flush = 1;
@@ -419,7 +422,8 @@ void Bench::run(const TestCase& test, int& passed, int& failed) {
   int errors_before = assertion_errors();
   for (int half = 0; half < test.halves; ++half) {
     const bool flush = (half == test.flush_half);
-    bool ok = run_half(job, half, model, nii[half & 1], ext_mem, hard_mem, test.scale_off, flush, rng);
+    bool ok = run_half(job, half, model, nii[half & 1], ext_mem, hard_mem, test.scale_off, flush,
+                       test.flush_step, rng);
     if (assertion_errors() != errors_before) {
       std::printf("  half %d: %d assertion failures\n", half, assertion_errors() - errors_before);
       errors_before = assertion_errors();
@@ -453,6 +457,13 @@ std::vector<TestCase> test_list(uint64_t seed) {
   tests.push_back({2048, seed + 8, 0.5, false, false, 5, -1});
   tests.push_back({512, seed + 9, 1.0, false, false, 4, -1});
   tests.push_back({1056, seed + 10, 2.5, false, false, 6, -1});
+  // Last windows shorter than, and as long as, the acquisition, after two full windows at
+  // W/2 = 8 and 16
+  tests.push_back({136, seed + 11, 1.0, false, false, 6, -1});
+  tests.push_back({72, seed + 12, 1.5, false, false, 6, -1});
+  tests.push_back({1152, seed + 13, 0.8, false, false, 6, -1});
+  // A flush while the acquisition of window 0 runs
+  tests.push_back({2048, seed + 14, 0.6, false, false, 4, 3, WIN_STEPS + ACQ_STEPS});
   // Random legal block lengths
   htd_model::Rng rng(seed);
   const std::vector<int> legal = htd_model::legal_k_values();
