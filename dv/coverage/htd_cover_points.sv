@@ -48,7 +48,17 @@ module htd_cover_points
     input logic                        ctrl_crc_final_valid,
     input hd_buf_t                     ctrl_crc_final_buf,
     input logic                        ctrl_crc_final_second_pass,
-    input logic      [NUM_HD_BUFS-1:0] crc_out_valid
+    input logic      [NUM_HD_BUFS-1:0] crc_out_valid,
+
+    // SISO ACQUISITION
+    input logic siso_acq_load,
+    input logic siso_acq_start_zero,
+    input logic siso_acq_start_own,
+    input logic siso_acq_start_lane_end,
+    input logic siso_acq_running,
+    input logic siso_acq_hold,
+    input logic siso_acq_queued,
+    input logic siso_pend_valid
 );
 
   import "DPI-C" function void htd_cover_write();
@@ -219,7 +229,28 @@ module htd_cover_points
 
   cp_short_last_window :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ctrl_job_start && (ctrl_job_cfg.seg_len[$clog2(WINDOW_LEN)-1:0] != '0));
+      ctrl_job_start && (ctrl_job_cfg.seg_len[$clog2(
+      WINDOW_LEN
+  )-1:0] != '0));
+
+  // SISO ACQUISITION
+  cp_acq_from_stored :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      siso_acq_load && siso_acq_start_own && !siso_acq_start_zero);
+
+  cp_acq_from_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) siso_acq_load && siso_acq_start_zero);
+
+  cp_acq_from_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) siso_acq_load && siso_acq_start_lane_end);
+
+  cp_acq_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      siso_acq_queued && siso_acq_hold && siso_pend_valid);
+
+  cp_acq_flush :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ctrl_dp_flush && (siso_acq_running || siso_acq_queued));
 
   // COVERAGE DATA
   // The testbench deletes its simulation context right after the final blocks, so the counts
