@@ -98,6 +98,8 @@ module htd_siso
   acq_buf_t next_q;
   acq_buf_t head_q;
   acq_entry_t acq_entry;
+  cost_set_t acq_cost_even;
+  cost_set_t acq_cost_odd;
   gamma_set_t acq_gamma_q;
   metric_vec_t acq_q;
   metric_vec_t acq_next;
@@ -230,15 +232,12 @@ module htd_siso
   // ACQUISITION BRANCH COSTS
   assign acq_entry = acq_from_head ? neighbour_head[acq_idx] : next_q[acq_idx];
 
+  assign acq_cost_even = cost_set(acq_entry.apri_even, acq_entry.par_even);
+  assign acq_cost_odd = cost_set(acq_entry.apri_odd, acq_entry.par_odd);
+
   always_ff @(posedge clk) begin
     if (acq_gamma_en) begin
-      acq_gamma_q <= gamma_set(
-          cost_set(
-              acq_entry.apri_even, acq_entry.par_even
-          ),
-          cost_set(
-              acq_entry.apri_odd, acq_entry.par_odd)
-      );
+      acq_gamma_q <= gamma_set(acq_cost_even, acq_cost_odd);
     end
   end
 

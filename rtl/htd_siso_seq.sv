@@ -36,7 +36,7 @@ module htd_siso_seq
     output step_t out_step,
     output logic  busy,
 
-    // STATE FOR THE CHECKER
+    // STATE FOR THE CHECKER AND COVER POINTS
     output step_t                     fwd_step,
     output logic                      rd_req,
     output step_t                     rd_req_top,
@@ -590,7 +590,7 @@ module htd_siso_seq
   assign out_step = out_step_q;
   assign busy = fwd_valid_s3 || bwd_valid_s3;
 
-  // STATE FOR THE CHECKER
+  // STATE FOR THE CHECKER AND COVER POINTS
   assign fwd_step = fwd_step_s3;
   assign rd_req_top = rd_req_win.top;
   assign rd_active = rd_active_q;
