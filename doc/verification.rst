@@ -633,8 +633,9 @@ Cover points
 
 The cover points are ``cover property`` statements in
 ``dv/coverage/htd_cover_points.sv``, bound into ``htd_turbo_decoder`` by
-``dv/coverage/htd_cover_binds.sv``. They use only the top ports and the unit
-interface signals. A completion counts when firmware pops it from
+``dv/coverage/htd_cover_binds.sv``. They use the top ports and the unit
+interface signals, and the acquisition points read the SISO sequencer's
+acquisition state through hierarchical names. A completion counts when firmware pops it from
 ``COMPLETION`` without an error, and the iterations of an OK job are its
 halves divided by two, rounded up.
 
@@ -672,6 +673,18 @@ halves divided by two, rounded up.
      - ``ext_ctrl_half_done`` after half 0 with ``ext_ctrl_agree`` high or low
    * - ``cp_short_last_window``
      - ``ctrl_job_start`` with a last window shorter than ``WINDOW_LEN``
+   * - ``cp_acq_from_stored``
+     - An acquisition loads a stored ``BA`` vector (halves 2 and later)
+   * - ``cp_acq_from_zero``
+     - An acquisition loads all zero (halves 0 and 1)
+   * - ``cp_acq_from_tail``
+     - An acquisition that ends at a lane end loads its start, the tail
+       metrics in lane ``P-1`` or ``B0`` of the lane above
+   * - ``cp_acq_held``
+     - An acquisition waits in the queue while the window of the one before
+       waits for the backward recursion
+   * - ``cp_acq_flush``
+     - ``ctrl_dp_flush`` while an acquisition runs or waits
 
 Coverage measurement
 --------------------
@@ -733,9 +746,8 @@ Results
 -------
 
 The figures below were measured by ``make -C dv/coverage coverage`` in the
-default build (S=16, W=32, LLR_WIDTH=6) over the 67 tests of
-``dv/tb/tests.txt`` other than ``abort_at_sop_cut``, which the measurement
-does not include. Files not listed are at 100 % line and branch coverage.
+default build (S=16, W=32, LLR_WIDTH=6) over the 71 tests of
+``dv/tb/tests.txt``. Files not listed are at 100 % line and branch coverage.
 
 .. list-table::
    :header-rows: 1
@@ -746,27 +758,24 @@ does not include. Files not listed are at 100 % line and branch coverage.
    * - ``htd_iter_ctrl.sv``
      - 22/22 (100 %)
      - 39/40 (97.5 %)
-   * - ``htd_llr_place.sv``
-     - 22/23 (95.7 %)
-     - 42/42 (100 %)
    * - ``htd_siso.sv``
-     - 12/13 (92.3 %)
-     - 29/30 (96.7 %)
+     - 15/16 (93.8 %)
+     - 35/36 (97.2 %)
    * - ``htd_siso_llr.sv``
      - 16/17 (94.1 %)
      - 13/14 (92.9 %)
    * - Total
-     - 421/424 (99.3 %)
-     - 557/560 (99.5 %)
+     - 455/457 (99.6 %)
+     - 591/594 (99.5 %)
 
 Three line points are excluded, the ``default`` arms of the state machines in
-``htd_crc_second_pass``, ``htd_iter_ctrl`` and ``htd_output``. Every cover
-point was hit. The least hit were ``cp_iterations_8`` (13),
-``cp_status_input_error`` (16), ``cp_iterations_7`` (17) and
-``cp_completion_fifo_full`` (19).
+``htd_crc_second_pass``, ``htd_iter_ctrl`` and ``htd_output``. Every one of
+the 35 cover points was hit. The least hit were ``cp_iterations_7`` (12),
+``cp_acq_flush`` (18), ``cp_completion_fifo_full`` (19) and
+``cp_status_input_error`` (22).
 
-Each uncovered point is a feature that no test reaches, a path that the
-current timing never takes, or an arm that the tool does not count.
+Each uncovered point is a path that the current timing never takes, or an arm
+that the tool does not count.
 
 .. list-table::
    :header-rows: 1
@@ -774,16 +783,12 @@ current timing never takes, or an arm that the tool does not count.
    * - Location
      - Condition not reached
      - Reason
-   * - ``htd_llr_place.sv`` 167 to 168
-     - Abort of a loading job while a ``sop`` beat that cuts its packet is at
-       the head of the input buffer
-     - Not reached by the measured tests. ``abort_at_sop_cut`` reaches it.
    * - ``htd_iter_ctrl.sv`` 232
      - ``ext_ctrl_half_done`` while the CRC result of a natural half is still
        pending
      - Not reached in any test. The CRC result never came later than the
        half-done pulse.
-   * - ``htd_siso.sv`` 62 to 65, ``htd_siso_llr.sv`` 77 to 80
+   * - ``htd_siso.sv`` 75 to 78, ``htd_siso_llr.sv`` 77 to 80
      - Saturation arms that end in ``return``
      - Not counted by Verilator
 

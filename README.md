@@ -38,9 +38,9 @@ input and output.
   CRC-24 polynomial per descriptor
 - Run-time parallelism P, the largest power of two up to the SISO count with
   K/P even and at least 32
-- Radix-4 sliding-window Max-Log-MAP with boundary-metric initialization from
-  the previous half-iteration, modulo state metrics and extrinsic scaling by
-  0.75
+- Radix-4 sliding-window Max-Log-MAP with an 8-step backward acquisition
+  before every window, started from boundary metrics of the previous
+  half-iteration, modulo state metrics and extrinsic scaling by 0.75
 - Early stop by CRC (segment CRCs combined at run time) or by hard-decision
   agreement, one to eight iterations
 - 16-slot job ring with in-order completions, abort by tag, framing checks on
