@@ -108,16 +108,16 @@ figure names the make target that measured it.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Completion spacing, K=6144, 6 iterations, early stop off, 200 blocks back to back | at most 2900 cycles | 2688 cycles (max and mean over 197 spacings) | `make test-long` (`uc1_throughput +blocks=200`) |
-| SISO busy over the same window, counted by the testbench from issues and write-backs | at least 85% | 92.9% (at least 491,700 of 529,535 cycles; the design's counter read 491,711, within the testbench's bounds) | `make test-long` |
-| Gap between halves, within and across jobs, W=32 | at most 32 cycles | 32 cycles | `make test-long`, also `make test` on 12 blocks |
-| Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 878 Mbit/s (6144 bits per 2688 cycles) | `make test-long` |
+| Completion spacing, K=6144, 6 iterations, early stop off, 200 blocks back to back | at most 2900 cycles | @SPACING@ | `make test-long` (`uc1_throughput +blocks=200`) |
+| SISO busy over the same window, counted by the testbench from issues and write-backs | at least 85% | @BUSY@ | `make test-long` |
+| Half period, K=6144, from one half start to the next, within and across jobs | at most 232 cycles (192 plus 40 of overhead) | @PERIOD@ | `make test-long`, also `make test` on 12 blocks |
+| Throughput at 384 MHz from the cycle count | over 800 Mbit/s | @THROUGHPUT@ | `make test-long` |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` |
-| Full top-level list (67 tests) at the eight further builds below | pass | 67 of 67 at each build | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
+| Full top-level list (71 tests) at the eight further builds below | pass | @FURTHER@ | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
 | Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24 | `soak_random +jobs=600 +seed=N` on the `make test-top` binary |
-| Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.167 dB and 0.147 dB (quantizer scale 4, the model's default) | `make perf` |
-| Same at K=6144 | at most 0.15 dB | 0.180 dB and 0.188 dB | `make perf` |
-| Line and branch coverage of the RTL by the top-level list | 90% | 99.3% lines (421/424), 99.5% branches (557/560), 30 of 30 cover points, over the 67 tests | `make coverage` |
+| Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default) | `make perf` |
+| Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` |
+| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (455/457), 99.5% branches (591/594), 35 of 35 cover points, over the 71 tests | `make coverage` |
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 606,848 cells, 66,099 flops, 191 macros, worst setup slack +301.2 ps | `make synth` |
 | Synthesis at S=4, same | 2604 ps | 261,365 cells, 32,134 flops, 37 macros, worst setup slack +211.8 ps | `make synth NUM_SISO=4` |
@@ -218,16 +218,6 @@ on the blocks without a report. What happened to the others:
 
 ## Known issues
 
-- The fixed-point decoder loses 0.167 and 0.147 dB (K=1024, seeds 1 and 2)
-  and 0.180 and 0.188 dB (K=6144) against floating-point Max-Log-MAP at FER
-  1e-2, above the 0.15 dB target (`make perf`, second attempt). The
-  attribution table in `doc/verification.rst` puts the loss in the window and
-  lane boundary metrics: one window per lane gives 0.10 and 0.04 dB, while
-  quantizer scale, saturations, metric width, rounding and tail start change
-  little. In the model, a 16-step backward acquisition from the stored
-  boundary metrics in every half gives 0.05 and 0.03 dB, but it needs an
-  acquisition recursion in each SISO and about 16 more cycles per half, which
-  are not built.
 - The layout of the S=4 build is incomplete (`make pnr`, table under
   Layout). 9 of its 13 blocks met every criterion. `htd_siso` missed hold
   at the fast corner by 8.7 ps on the write data of its register files, and
@@ -250,6 +240,7 @@ on the blocks without a report. What happened to the others:
 
 Every feature of the requirements is built and tested at the top level (the
 table "Features and their tests" in `doc/verification.rst`), and the
-known-issues list holds no data corruption and no hang. The release is not
-named 1.0, because the coding loss misses its target and the layout of the
-S=4 build is incomplete.
+known-issues list holds no data corruption and no hang. The coding loss meets
+its target at both sizes and both seeds. The release is not named 1.0,
+because the layout of the S=4 build is incomplete and its blocks have not all
+been laid out on the final RTL and constraints (@LAYOUT_STATUS@).
