@@ -56,7 +56,7 @@ A window starts at reset release or at a ``STAT_CLEAR`` write and ends at the
 ``STAT_SISO_BUSY`` read. Its edges are taken two cycles wide to each side,
 because the cycle in which the clear and the read act is not specified to the
 cycle. A flushed half counts only towards the upper bound. At K=6144 in the
-default build (``uc1_throughput``) the two bounds are 7 cycles apart per half,
+default build (``uc1_throughput``) the two bounds are 14 cycles apart per half,
 which is the tolerance of the check.
 
 Test list

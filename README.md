@@ -108,10 +108,10 @@ figure names the make target that measured it.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Completion spacing, K=6144, 6 iterations, early stop off, 200 blocks back to back | at most 2900 cycles | @SPACING@ | `make test-long` (`uc1_throughput +blocks=200`) |
-| SISO busy over the same window, counted by the testbench from issues and write-backs | at least 85% | @BUSY@ | `make test-long` |
-| Half period, K=6144, from one half start to the next, within and across jobs | at most 232 cycles (192 plus 40 of overhead) | @PERIOD@ | `make test-long`, also `make test` on 12 blocks |
-| Throughput at 384 MHz from the cycle count | over 800 Mbit/s | @THROUGHPUT@ | `make test-long` |
+| Completion spacing, K=6144, 6 iterations, early stop off, 200 blocks back to back | at most 2900 cycles | 2772 cycles (max and mean over 197 spacings) | `make test-long` (`uc1_throughput +blocks=200`) |
+| SISO busy over the same window, counted by the testbench from issues and write-backs | at least 85% | at least 90.0% (491,693 of 546,083 cycles); the design's counter read 508,259 (93.1%), within the testbench's bounds of 491,693 to 524,811 | `make test-long` |
+| Half period, K=6144, from one half start to the next, within and across jobs | at most 232 cycles (192 plus 40 of overhead) | 231 cycles (gap of 39 cycles after the 192 issue cycles) | `make test-long`, also `make test` on 12 blocks |
+| Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` |
 | Full top-level list (71 tests) at the eight further builds below | pass | @FURTHER@ | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
 | Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24 | `soak_random +jobs=600 +seed=N` on the `make test-top` binary |
