@@ -113,14 +113,14 @@ figure names the make target that measured it.
 | Half period, K=6144, from one half start to the next, within and across jobs | at most 232 cycles (192 plus 40 of overhead) | 231 cycles (gap of 39 cycles after the 192 issue cycles) | `make test-long`, also `make test` on 12 blocks |
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` |
-| Full top-level list (71 tests) at the eight further builds below | pass | @FURTHER@ | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
+| Full top-level list (71 tests) at the eight further builds below | pass | 71 of 71 at each build | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
 | Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24 | `soak_random +jobs=600 +seed=N` on the `make test-top` binary |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default) | `make perf` |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` |
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (455/457), 99.5% branches (591/594), 35 of 35 cover points, over the 71 tests | `make coverage` |
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
-| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 606,848 cells, 66,099 flops, 191 macros, worst setup slack +301.2 ps | `make synth` |
-| Synthesis at S=4, same | 2604 ps | 261,365 cells, 32,134 flops, 37 macros, worst setup slack +211.8 ps | `make synth NUM_SISO=4` |
+| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,827 cells, 71,285 flops, 191 macros, worst setup slack +161.4 ps | `make synth` |
+| Synthesis at S=4, same | 2604 ps | 278,541 cells, 33,418 flops, 37 macros, worst setup slack +176.3 ps | `make synth NUM_SISO=4` |
 | Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 9 of 13 blocks met; `htd_siso` missed hold at BC by 8.7 ps, the 768 x 60 RAM missed after two attempts, and `htd_llr_loader` and the shared part of `htd_siso_array` have no layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` |
@@ -142,8 +142,8 @@ Flops and macros come from `make synth`, which flattens the design, so its
 combinational cells carry no unit name. Cells come from synthesis of each unit
 as a block (`make pnr BLOCK=<unit> PNR_STEP=synth`, with `PNR_NUM_SISO=16` for
 the default build), where no logic is optimized across unit boundaries, so
-they add up to more than the flattened design (760,666 against 606,848 at
-S=16, 297,906 against 261,365 at S=4). The SISO array is its shared part plus
+they add up to more than the flattened design (898,092 against 669,827 at
+S=16, 332,826 against 278,541 at S=4). The SISO array is its shared part plus
 S lanes, and `htd_ext_mem` its shared part plus two extrinsic RAMs and four
 hard-decision buffers. The flattened netlist has 10 (S=16) and 14 (S=4) flops
 whose names carry no unit, the three of the reset synchronizer among them.
@@ -159,8 +159,8 @@ whose names carry no unit, the three of the reset synchronizer among them.
 | `htd_qpp_agu` | 4,348 | 580 | 0 | 2,865 | 281 | 0 |
 | `htd_regs` | 13,094 | 2,343 | 0 | 12,982 | 2,343 | 0 |
 | `htd_reset_sync` | 8 | - | 0 | 8 | - | 0 |
-| `htd_siso_array` | 463,555 | 29,369 | 76 | 117,744 | 7,475 | 17 |
-| one `htd_siso` lane | 25,875 | 1,586 | 3 | 25,875 | 1,586 | 3 |
+| `htd_siso_array` | 600,981 | 34,555 | 76 | 152,664 | 8,759 | 17 |
+| one `htd_siso` lane | 34,233 | 1,912 | 3 | 34,233 | 1,912 | 3 |
 
 ### Layout
 
@@ -243,4 +243,4 @@ table "Features and their tests" in `doc/verification.rst`), and the
 known-issues list holds no data corruption and no hang. The coding loss meets
 its target at both sizes and both seeds. The release is not named 1.0,
 because the layout of the S=4 build is incomplete and its blocks have not all
-been laid out on the final RTL and constraints (@LAYOUT_STATUS@).
+been laid out on the final RTL and constraints (table under Layout).
