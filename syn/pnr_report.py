@@ -10,10 +10,12 @@ NUMBERS = ["period_ps", "cells", "macros", "area_um2", "signal_nets", "unrouted_
 NUMBERS += [f"{check}_{kind}_{corner}_ps" for corner in CORNERS for check in ("setup", "hold")
             for kind in ("ws", "tns")]
 RESET_KEYS = ["reset_max_slack_ps", "reset_min_slack_ps"]
+LATENCY_KEYS = [f"clock_latency_{corner}_ps" for corner in CORNERS]
 
 LINE = re.compile(r"^(\S+) (.+)$")
 DRC_VIOLATION = re.compile(r"^\s*violation type:")
 ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)")
+PEAK_MEMORY = re.compile(r"Peak memory: (\d+)KB")
 
 
 class ReportError(Exception):
@@ -40,7 +42,7 @@ def read_signoff(path):
         values[key] = value
     if not ended:
         raise ReportError(f"{path}: no end line, the report is cut short")
-    for key in ["design"] + NUMBERS + RESET_KEYS:
+    for key in ["design"] + NUMBERS + RESET_KEYS + LATENCY_KEYS:
         if key not in values:
             raise ReportError(f"{path}: no {key} line")
     numbers = {}
@@ -58,6 +60,12 @@ def read_signoff(path):
                 numbers[key] = float(first)
             except ValueError:
                 raise ReportError(f"{path}: {key} is not a number: {values[key]}") from None
+    for key in LATENCY_KEYS:
+        try:
+            earliest, latest = (float(value) for value in values[key].split())
+        except ValueError:
+            raise ReportError(f"{path}: {key} is not two numbers: {values[key]}") from None
+        numbers[key] = (earliest, latest)
     numbers["design"] = values["design"]
     return numbers
 
@@ -77,6 +85,17 @@ def read_drc(report, route_log):
     if listed != logged:
         raise ReportError(f"{report} lists {listed} violations, {route_log} counts {logged}")
     return logged
+
+
+def read_peak_memory(logs):
+    # Every step of the flow logs the peak resident memory of its process, and the block's peak is
+    # the largest of them.
+    peaks = []
+    for log in sorted(logs.glob("*.log")):
+        peaks += [int(kilobytes) for kilobytes in PEAK_MEMORY.findall(log.read_text())]
+    if not peaks:
+        raise ReportError(f"{logs}: no peak memory in the flow logs")
+    return max(peaks) / 1024 / 1024
 
 
 def verdict(row):
@@ -101,7 +120,7 @@ def main():
     args = parser.parse_args()
 
     header = ("block", "cells", "area_um2", "routed", "drc", "setup_wc", "hold_wc", "setup_bc",
-              "hold_bc", "rst_max", "rst_min", "result")
+              "hold_bc", "rst_max", "rst_min", "clk_bc_min", "peak_gb", "result")
     rows = []
     failed = False
     for block in args.blocks:
@@ -112,6 +131,7 @@ def main():
             if block != row["design"] and not block.startswith(row["design"] + "_"):
                 raise ReportError(f"{reports}: report is for {row['design']}")
             row["drc"] = read_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+            row["peak_gb"] = read_peak_memory(logs)
         except ReportError as error:
             print(f"error: {block}: {error}", file=sys.stderr)
             failed = True
@@ -126,7 +146,8 @@ def main():
         rows.append((block, f"{row['cells']:.0f}", f"{row['area_um2']:.1f}", routed,
                      f"{row['drc']}", slack(row["setup_ws_wc_ps"]), slack(row["hold_ws_wc_ps"]),
                      slack(row["setup_ws_bc_ps"]), slack(row["hold_ws_bc_ps"]),
-                     slack(row["reset_max_slack_ps"]), slack(row["reset_min_slack_ps"]), result))
+                     slack(row["reset_max_slack_ps"]), slack(row["reset_min_slack_ps"]),
+                     f"{row['clock_latency_bc_ps'][0]:.2f}", f"{row['peak_gb']:.2f}", result))
 
     widths = [max(len(str(line[column])) for line in [header] + rows)
               for column in range(len(header))]

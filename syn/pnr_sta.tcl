@@ -69,6 +69,19 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay min -group_path_count 3 \
     -fields {fanout cap slew} -format full_clock_expanded >> $paths_file
 }
+# CLOCK INSERTION DELAY
+# Earliest and latest arrival of the rising clock edge at a register or macro of the block. The
+# earliest one at the fast corner bounds the minimum input delay of the units this block drives.
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -scenes $corner -digits 2
+  set latency_text [sta::redirect_string_end]
+  if {![regexp {rise -> rise.*?\n\s*([0-9.]+)\s+([0-9.]+) latency\n} $latency_text -> earliest latest]} {
+    error "no clock latency at corner $corner"
+  }
+  puts $out "clock_latency_[string tolower $corner]_ps $earliest $latest"
+}
+
 puts $out "setup_violations [sta::endpoint_violation_count max]"
 puts $out "hold_violations [sta::endpoint_violation_count min]"
 

@@ -168,30 +168,51 @@ The S=4 top is far above the roughly 40,000 cells that the machine lays out as
 one block, so `make pnr` runs it unit by unit: each top-level unit, the SISO
 array as one `htd_siso` lane plus the array's shared part, and the
 hard-decision and extrinsic RAMs of `htd_ext_mem` on their own. A lane keeps
-its window buffer and alpha stack, which are register-file macros. Each block
-gets `syn/config.mk` and `syn/constraint.sdc`, with 40% of the period for the
-logic outside it on every port (10% on the job ring inputs, which
-`htd_regs` drives from flops) and zero minimum delays. The blocks laid out
-before the ring inputs got their own budget were timed with 40% on them. The
-cells of a laid-out block are those of its final layout, hold buffers included
-and fill and tap cells left out. `rst_n` of a unit is the synchronized reset,
-timed by recovery and removal checks.
+its window buffer and alpha stack, which are register-file macros.
 
-| Block | Cells | Area (um^2) | Routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | Reset recovery / removal (ps) | Result |
-|---|---|---|---|---|---|---|---|---|
-| `htd_reset_sync` | 21 | 2.4 | all | 0 | +1345.1 / +15.1 | +1462.5 / +4.3 | +1528.7 / +4.3 | met |
-| `htd_regs` | 15,465 | 2049.4 | all | 0 | +34.4 / +12.5 | +297.8 / +6.0 | +975.1 / +33.9 | met |
-| `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis | | | | | | | not finished |
-| `htd_iter_ctrl` | 5,508 | 505.6 | all | 0 | +52.6 / +45.8 | +308.0 / +7.6 | +1251.0 / +13.2 | met, second attempt |
-| `htd_qpp_agu` | 3,162 | 403.6 | all | 0 | +1014.3 / +26.4 | +1323.1 / +6.3 | +1368.6 / +14.8 | met |
-| `htd_perm_net` | 18,787 | 2521.3 | all | 0 | +835.6 / +90.0 | +1196.0 / +38.5 | +1397.9 / +43.7 | met |
-| `htd_siso` (3 `fakeregfile_32x46`) | 29,391 | 3809.7 | all | 0 | +2.6 / +52.6 | +834.2 / -8.7 | no reset | hold missed at BC |
-| `htd_siso_array` without its lanes (5 macros) | 14,244 at synthesis | | | | | | | not finished |
-| `htd_ext_mem` without its RAMs | 3,717 | 330.0 | all | 0 | +140.1 / +13.0 | +320.5 / +6.3 | +1261.3 / +16.1 | met |
-| `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | met |
-| `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 519 at synthesis | | | | | | | missed after two attempts |
-| `htd_crc` | 21,637 | 2813.7 | all | 0 | +844.5 / +99.6 | +1246.6 / +29.1 | +1234.5 / +38.0 | met, second attempt |
-| `htd_output` | 6,392 | 756.2 | all | 0 | +1055.3 / +31.4 | +1346.5 / +8.2 | +1428.6 / +17.2 | met |
+Each block gets `syn/config.mk` and `syn/constraint.sdc`. The logic outside a
+block may use 40% of the period before every input and after every output,
+and 10% before the job ring inputs, which `htd_regs` drives from flops. Every
+data input of a unit is driven by a flop of another unit on the same clock
+tree, so its minimum delay is 55.12 ps, the sum of two lower bounds at the
+fast corner:
+
+- 32.22 ps, the fastest clock-to-output of an ASAP7 flop
+  (`DFFHQNx1_ASAP7_75t_R`, CLK rise to QN fall at 5 ps clock slew and
+  0.72 fF, the smallest entry of its table in the BC Liberty of the
+  sequential cells)
+- 22.90 ps, the earliest clock arrival in `htd_reset_sync` (column
+  `clk_bc_min` of `make pnr-report`), the smallest of the blocks whose flops
+  drive other units (59.84 ps in `htd_qpp_agu`, 65.98 ps in `htd_output`)
+
+The decoder's own inputs (APB, LLR stream and `hard_tready`) are driven from
+outside the IP and keep a zero minimum delay, and so do the outputs. `rst_n`
+of a unit is the synchronized reset, timed by recovery and removal checks from
+a zero minimum delay.
+
+The cells of a laid-out block are those of its final layout, hold buffers
+included and fill and tap cells left out. Peak memory is the largest resident
+memory of one step of the flow, which `make pnr-report` reads from the flow
+logs, with one block laid out at a time on four cores. Rows marked "earlier
+constraints" are from layouts with a zero minimum delay on every input, and
+those of `htd_siso` and `htd_siso_array` also from the earlier RTL of the
+SISO. All other rows are from the constraints above.
+
+| Block | Cells | Area (um^2) | Routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | Reset recovery / removal (ps) | Peak memory (GiB) | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `htd_reset_sync` | 21 | 2.4 | all | 0 | +1345.1 / +15.1 | +1462.5 / +4.3 | +1528.7 / +4.3 | not recorded | met, earlier constraints |
+| `htd_regs` | 15,465 | 2049.4 | all | 0 | +34.4 / +12.5 | +297.8 / +6.0 | +975.1 / +33.9 | not recorded | met, earlier constraints |
+| `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis |  |  |  |  |  |  | 9.3 GB when stopped | not finished, earlier constraints |
+| `htd_iter_ctrl` | 5,508 | 505.6 | all | 0 | +52.6 / +45.8 | +308.0 / +7.6 | +1251.0 / +13.2 | not recorded | met, second attempt, earlier constraints |
+| `htd_qpp_agu` | 3,162 | 403.6 | all | 0 | +1014.3 / +26.4 | +1323.1 / +6.3 | +1368.6 / +14.8 | not recorded | met, earlier constraints |
+| `htd_perm_net` | 18,787 | 2521.3 | all | 0 | +835.6 / +90.0 | +1196.0 / +38.5 | +1397.9 / +43.7 | not recorded | met, earlier constraints |
+| `htd_siso` (3 `fakeregfile_32x46`) | 29,391 | 3809.7 | all | 0 | +2.6 / +52.6 | +834.2 / -8.7 | no reset | not recorded | hold missed at BC, earlier constraints and RTL |
+| `htd_siso_array` without its lanes (5 macros) | 14,244 at synthesis |  |  |  |  |  |  | 6.9 GB when stopped | not finished, earlier constraints and RTL |
+| `htd_ext_mem` without its RAMs | 3,717 | 330.0 | all | 0 | +140.1 / +13.0 | +320.5 / +6.3 | +1261.3 / +16.1 | not recorded | met, earlier constraints |
+| `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | not recorded | met, earlier constraints |
+| `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 519 at synthesis |  |  |  |  |  |  | not recorded | missed after two attempts, earlier constraints |
+| `htd_crc` | 21,637 | 2813.7 | all | 0 | +844.5 / +99.6 | +1246.6 / +29.1 | +1234.5 / +38.0 | not recorded | met, second attempt, earlier constraints |
+| `htd_output` | 5,620 | 700.0 | all | 0 | +1093.7 / +10.6 | +1356.7 / +7.4 | +1438.0 / +13.7 | 3.04 | met |
 
 `make pnr-report` gives the rows of the laid-out blocks and fails, as it must,
 on the blocks without a report. What happened to the others:
