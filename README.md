@@ -200,7 +200,7 @@ SISO. All other rows are from the constraints above.
 
 | Block | Cells | Area (um^2) | Routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | Reset recovery / removal (ps) | Peak memory (GiB) | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `htd_reset_sync` | 21 | 2.4 | all | 0 | +1345.1 / +15.1 | +1462.5 / +4.3 | +1528.7 / +4.3 | not recorded | met, earlier constraints |
+| `htd_reset_sync` | 21 | 2.4 | all | 0 | +1345.1 / +15.1 | +1462.5 / +4.3 | +1528.7 / +4.3 | 0.92 | met |
 | `htd_regs` | 15,465 | 2049.4 | all | 0 | +34.4 / +12.5 | +297.8 / +6.0 | +975.1 / +33.9 | not recorded | met, earlier constraints |
 | `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis |  |  |  |  |  |  | 9.3 GB when stopped | not finished, earlier constraints |
 | `htd_iter_ctrl` | 5,508 | 505.6 | all | 0 | +52.6 / +45.8 | +308.0 / +7.6 | +1251.0 / +13.2 | not recorded | met, second attempt, earlier constraints |
