@@ -183,7 +183,7 @@ fast corner:
   sequential cells)
 - 22.90 ps, the earliest clock arrival in `htd_reset_sync` (column
   `clk_bc_min` of `make pnr-report`), the smallest of the blocks whose flops
-  drive other units (59.84 ps in `htd_qpp_agu`, 65.98 ps in `htd_output`)
+  drive other units (60.12 ps in `htd_qpp_agu`, 65.98 ps in `htd_output`)
 
 The decoder's own inputs (APB, LLR stream and `hard_tready`) are driven from
 outside the IP and keep a zero minimum delay, and so do the outputs. `rst_n`
@@ -204,7 +204,7 @@ SISO. All other rows are from the constraints above.
 | `htd_regs` | 15,465 | 2049.4 | all | 0 | +34.4 / +12.5 | +297.8 / +6.0 | +975.1 / +33.9 | not recorded | met, earlier constraints |
 | `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis |  |  |  |  |  |  | 9.3 GB when stopped | not finished, earlier constraints |
 | `htd_iter_ctrl` | 5,508 | 505.6 | all | 0 | +52.6 / +45.8 | +308.0 / +7.6 | +1251.0 / +13.2 | not recorded | met, second attempt, earlier constraints |
-| `htd_qpp_agu` | 3,162 | 403.6 | all | 0 | +1014.3 / +26.4 | +1323.1 / +6.3 | +1368.6 / +14.8 | not recorded | met, earlier constraints |
+| `htd_qpp_agu` | 2,967 | 389.3 | all | 0 | +1007.7 / +9.2 | +1319.4 / +14.6 | +1369.4 / +14.6 | 2.12 | met |
 | `htd_perm_net` | 18,787 | 2521.3 | all | 0 | +835.6 / +90.0 | +1196.0 / +38.5 | +1397.9 / +43.7 | not recorded | met, earlier constraints |
 | `htd_siso` (3 `fakeregfile_32x46`) | 29,391 | 3809.7 | all | 0 | +2.6 / +52.6 | +834.2 / -8.7 | no reset | not recorded | hold missed at BC, earlier constraints and RTL |
 | `htd_siso_array` without its lanes (5 macros) | 14,244 at synthesis |  |  |  |  |  |  | 6.9 GB when stopped | not finished, earlier constraints and RTL |
