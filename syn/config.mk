@@ -78,8 +78,12 @@ endif
 ifeq ($(BLOCK),htd_ext_mem)
 export CORE_UTILIZATION = 8
 endif
+# The macro placer split the extrinsic RAM's register files into two rows, and the clock leaves
+# that spanned both put 180 ps of clock latency on them at the fast corner, so they are placed
+# in one row by hand.
 ifeq ($(BLOCK)$(word 2,$(BLOCK_PARAMS)),htd_ram_1r1w768)
 export CORE_UTILIZATION = 20
+export MACRO_PLACEMENT_TCL = $(HTD_ROOT)/syn/macros_ram_768x60.tcl
 endif
 
 # TIMING REPAIR
@@ -91,4 +95,12 @@ export PRE_GLOBAL_ROUTE_TCL = $(HTD_ROOT)/syn/repair_timing.tcl
 # aims at 20 ps.
 ifeq ($(BLOCK),htd_siso)
 export HOLD_SLACK_MARGIN = 20
+endif
+
+# The inputs of the extrinsic RAM go straight to the write ports of six register files, whose 50 ps
+# hold time and heavily loaded clock pins need about 100 ps of padding on each input at the fast
+# corner. Hold repair took 995 buffers, near the 1,036 that the 50% limit allowed in the block,
+# so the limit is the resizer's largest, 100%.
+ifeq ($(BLOCK)$(word 2,$(BLOCK_PARAMS)),htd_ram_1r1w768)
+export HTD_HOLD_BUFFER_PERCENT = 100
 endif

@@ -210,7 +210,7 @@ SISO. All other rows are from the constraints above.
 | `htd_siso_array` without its lanes (5 macros) | 14,244 at synthesis |  |  |  |  |  |  | 6.9 GB when stopped | not finished, earlier constraints and RTL |
 | `htd_ext_mem` without its RAMs | 3,717 | 330.0 | all | 0 | +140.1 / +13.0 | +320.5 / +6.3 | +1261.3 / +16.1 | not recorded | met, earlier constraints |
 | `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | not recorded | met, earlier constraints |
-| `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 519 at synthesis |  |  |  |  |  |  | not recorded | missed after two attempts, earlier constraints |
+| `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 2,001 | 1846.6 | all | 0 | +756.2 / +72.2 | +1121.8 / +24.0 | no reset | 2.66 | met, second attempt, macros placed by hand |
 | `htd_crc` | 21,637 | 2813.7 | all | 0 | +844.5 / +99.6 | +1246.6 / +29.1 | +1234.5 / +38.0 | not recorded | met, second attempt, earlier constraints |
 | `htd_output` | 5,620 | 700.0 | all | 0 | +1093.7 / +10.6 | +1356.7 / +7.4 | +1438.0 / +13.7 | 3.04 | met |
 
@@ -226,10 +226,16 @@ on the blocks without a report. What happened to the others:
   kernel in detailed routing for lack of memory (9.3 GB and 6.9 GB) while
   other blocks ran. The loader's resumed routing was stopped at 10% to free
   the machine. Neither has been re-run.
-- The 768 x 60 extrinsic RAM failed twice before routing: at 40% utilization
-  the macro placer found no arrangement of its six macros, and at 20% the hold
-  repair at clock tree synthesis reached its buffer limit, because its inputs
-  reach the macros directly with zero minimum input delays.
+- The 768 x 60 extrinsic RAM failed twice on the earlier constraints before
+  routing: at 40% utilization the macro placer found no arrangement of its
+  six macros, and at 20% the hold repair at clock tree synthesis reached its
+  buffer limit. On the constraints above it failed once more at clock tree
+  synthesis, with the hold repair stopped at its limit of 1,036 buffers and
+  -105 ps of hold slack left. The macro placer had split the six register
+  files into two rows, and each clock leaf spanned both, so the clock reached
+  the macros 180 ps after the edge. In the second attempt they are placed in
+  one row (`syn/macros_ram_768x60.tcl`), the hold repair may use up to 100% of
+  the instances, and it met with 995 hold buffers.
 - `htd_iter_ctrl` missed setup at the slow corner by 26.3 ps in its first
   attempt, on the path from the job ring's descriptors through the next-job
   configuration to `ctrl_next_cfg`, which crossed the block with 40% of the
