@@ -202,7 +202,7 @@ SISO. All other rows are from the constraints above.
 |---|---|---|---|---|---|---|---|---|---|
 | `htd_reset_sync` | 21 | 2.4 | all | 0 | +1345.1 / +15.1 | +1462.5 / +4.3 | +1528.7 / +4.3 | 0.92 | met |
 | `htd_regs` | 15,465 | 2049.4 | all | 0 | +34.4 / +12.5 | +297.8 / +6.0 | +975.1 / +33.9 | not recorded | met, earlier constraints |
-| `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis |  |  |  |  |  |  | 9.3 GB when stopped | not finished, earlier constraints |
+| `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis |  |  |  |  |  |  | 16.43 when killed | not finished, killed for lack of memory in detailed routing |
 | `htd_iter_ctrl` | 5,508 | 505.6 | all | 0 | +52.6 / +45.8 | +308.0 / +7.6 | +1251.0 / +13.2 | not recorded | met, second attempt, earlier constraints |
 | `htd_qpp_agu` | 2,967 | 389.3 | all | 0 | +1007.7 / +9.2 | +1319.4 / +14.6 | +1369.4 / +14.6 | 2.12 | met |
 | `htd_perm_net` | 18,787 | 2521.3 | all | 0 | +835.6 / +90.0 | +1196.0 / +38.5 | +1397.9 / +43.7 | not recorded | met, earlier constraints |
@@ -222,10 +222,15 @@ on the blocks without a report. What happened to the others:
   have a 50 ps hold time. A second attempt with a 20 ps hold repair margin
   (`HOLD_SLACK_MARGIN` in `syn/config.mk`) was stopped in detailed routing to
   leave memory to the blocks routing beside it, and has no result.
-- `htd_llr_loader` and the shared part of `htd_siso_array` were stopped by the
-  kernel in detailed routing for lack of memory (9.3 GB and 6.9 GB) while
-  other blocks ran. The loader's resumed routing was stopped at 10% to free
-  the machine. Neither has been re-run.
+- `htd_llr_loader` was laid out alone on the constraints above and met
+  timing at global routing (worst setup slack +60.3 ps), with its clock
+  reaching the registers 328 ps to 530 ps after the edge at the fast corner
+  on its 257 um die. Its detailed routing grew to 16.3 GB at 20% of the first
+  pass and was stopped by the kernel at 16.43 GiB, when the machine ran out
+  of memory. It was not run again, because a second run would need the same
+  memory and leave none to the other users of the machine. The shared part of
+  `htd_siso_array` was stopped the same way at 6.9 GB on the earlier
+  constraints and has not been re-run.
 - The 768 x 60 extrinsic RAM failed twice on the earlier constraints before
   routing: at 40% utilization the macro placer found no arrangement of its
   six macros, and at 20% the hold repair at clock tree synthesis reached its
