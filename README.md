@@ -121,7 +121,7 @@ figure names the make target that measured it.
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,827 cells, 71,285 flops, 191 macros, worst setup slack +161.4 ps | `make synth` |
 | Synthesis at S=4, same | 2604 ps | 278,541 cells, 33,418 flops, 37 macros, worst setup slack +176.3 ps | `make synth NUM_SISO=4` |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 9 of 13 blocks met; `htd_siso` missed hold at BC by 8.7 ps, the 768 x 60 RAM missed after two attempts, and `htd_llr_loader` and the shared part of `htd_siso_array` have no layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 13 blocks met, 4 of them on the constraints of this release (`htd_reset_sync`, `htd_qpp_agu`, `htd_output`, the 768 x 60 RAM) and 6 on the earlier ones with zero minimum input delays; `htd_siso` has no layout of this RTL, `htd_llr_loader` ran out of memory in detailed routing, and the shared part of `htd_siso_array` has no layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` |
 
@@ -251,17 +251,18 @@ on the blocks without a report. What happened to the others:
 ## Known issues
 
 - The layout of the S=4 build is incomplete (`make pnr`, table under
-  Layout). 9 of its 13 blocks met every criterion. `htd_siso` missed hold
-  at the fast corner by 8.7 ps on the write data of its register files, and
-  its second attempt has no result. The 768 x 60 extrinsic RAM missed after
-  two attempts, before routing. `htd_llr_loader` and the shared part of
-  `htd_siso_array` were stopped in detailed routing for lack of memory and
-  have no layout.
+  Layout). 10 of its 13 blocks met every criterion, but only 4 of them on the
+  constraints of this release, which give unit data inputs a minimum delay of
+  55.12 ps. The other 6 were laid out on the earlier constraints with zero
+  minimum input delays and have not been re-run, and they carry the hold
+  buffers that those gave every registered input (3,820 in `htd_crc`).
+  `htd_siso` has no layout of the lane with the acquisition (the earlier
+  lane missed hold at the fast corner by 8.7 ps). `htd_llr_loader`, laid out
+  alone, met timing at global routing and was stopped by the kernel at
+  16.4 GiB in detailed routing while simulations ran beside it. The shared
+  part of `htd_siso_array` has no layout.
 - Each layout block is timed with budgets on its ports, and the assembled
   units have not been timed together after layout.
-- Hold repair adds buffers on inputs that go straight to registers, because
-  the minimum input delays are zero against an ideal clock edge (`htd_crc` got
-  3,820 hold buffers).
 - A tag aborted while its job is queued stays reserved until its stale packet
   is dropped or a later job's packet loads. When the stale packet was dropped
   before the loader reached the aborted job, the reservation starts after it
