@@ -121,7 +121,7 @@ figure names the make target that measured it.
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 606,848 cells, 66,099 flops, 191 macros, worst setup slack +301.2 ps | `make synth` |
 | Synthesis at S=4, same | 2604 ps | 261,365 cells, 32,134 flops, 37 macros, worst setup slack +211.8 ps | `make synth NUM_SISO=4` |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 9 of 13 blocks met; `htd_siso` missed hold at BC by 8.7 ps, the 768 x 60 RAM missed after two attempts, and `htd_llr_loader` and the shared part of `htd_siso_array` have no layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | On the constraints of this release, `htd_reset_sync`, `htd_qpp_agu`, `htd_output` and the 768 x 60 RAM met and `htd_llr_loader` ran out of memory in detailed routing. The other blocks have rows from the earlier constraints only, among them `htd_siso`, which missed hold at BC by 8.7 ps, and `htd_siso_array`, which has no layout (table below). | `make pnr BLOCK=...`, `make pnr-report` |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` |
 
@@ -225,12 +225,13 @@ on the blocks without a report. What happened to the others:
 - `htd_llr_loader` was laid out alone on the constraints above and met
   timing at global routing (worst setup slack +60.3 ps), with its clock
   reaching the registers 328 ps to 530 ps after the edge at the fast corner
-  on its 257 um die. Its detailed routing grew to 16.3 GB at 20% of the first
+  on its 257 um die. Its detailed routing grew to 16,305 MB at 20% of the first
   pass and was stopped by the kernel at 16.43 GiB, when the machine ran out
   of memory. It was not run again, because a second run would need the same
-  memory and leave none to the other users of the machine. The shared part of
-  `htd_siso_array` was stopped the same way at 6.9 GB on the earlier
-  constraints and has not been re-run.
+  memory and leave none to the other users of the machine.
+- The shared part of `htd_siso_array` was stopped by the kernel in detailed
+  routing at 6.9 GB on the earlier constraints, while other blocks ran, and
+  has not been run again.
 - The 768 x 60 extrinsic RAM failed twice on the earlier constraints before
   routing: at 40% utilization the macro placer found no arrangement of its
   six macros, and at 20% the hold repair at clock tree synthesis reached its
@@ -241,8 +242,8 @@ on the blocks without a report. What happened to the others:
   the macros 180 ps after the edge. In the second attempt they are placed in
   one row (`syn/macros_ram_768x60.tcl`), the hold repair may use up to 100% of
   the instances, and it met with 995 hold buffers.
-- `htd_iter_ctrl` missed setup at the slow corner by 26.3 ps in its first
-  attempt, on the path from the job ring's descriptors through the next-job
+- On the earlier constraints, `htd_iter_ctrl` missed setup at the slow
+  corner by 26.3 ps in its first attempt, on the path from the job ring's descriptors through the next-job
   configuration to `ctrl_next_cfg`, which crossed the block with 40% of the
   period budgeted on each side. Its second attempt used the 10% budget of the
   ring inputs. `htd_crc` met in its second attempt, after more hold buffers
@@ -261,17 +262,22 @@ on the blocks without a report. What happened to the others:
   acquisition recursion in each SISO and about 16 more cycles per half, which
   are not built.
 - The layout of the S=4 build is incomplete (`make pnr`, table under
-  Layout). 9 of its 13 blocks met every criterion. `htd_siso` missed hold
-  at the fast corner by 8.7 ps on the write data of its register files, and
-  its second attempt has no result. The 768 x 60 extrinsic RAM missed after
-  two attempts, before routing. `htd_llr_loader` and the shared part of
-  `htd_siso_array` were stopped in detailed routing for lack of memory and
-  have no layout.
+  Layout). On the constraints of this release, `htd_reset_sync`,
+  `htd_qpp_agu`, `htd_output` and the 768 x 60 extrinsic RAM met every
+  criterion, and `htd_llr_loader` ran out of memory in detailed routing. The
+  other blocks have rows from the earlier constraints only, with zero minimum
+  input delays, and `htd_siso` and `htd_siso_array` also from the earlier RTL
+  of the SISO. Among those, `htd_siso` missed hold at the fast corner by
+  8.7 ps and `htd_siso_array` has no layout.
 - Each layout block is timed with budgets on its ports, and the assembled
-  units have not been timed together after layout.
-- Hold repair adds buffers on inputs that go straight to registers, because
-  the minimum input delays are zero against an ideal clock edge (`htd_crc` got
-  3,820 hold buffers).
+  units have not been timed together after layout. The minimum delay of the
+  unit inputs assumes that the clock reaches the clock pin of every unit at
+  the same time.
+- Hold repair still pads the decoder's own inputs and `rst_n`, whose minimum
+  delays are zero, and every unit input whose registers the block's clock
+  reaches more than 55.12 ps after the edge. The 768 x 60 extrinsic RAM took
+  995 hold buffers, and the loader's clock arrives 328 ps to 530 ps after the
+  edge.
 - A tag aborted while its job is queued stays reserved until its stale packet
   is dropped or a later job's packet loads. When the stale packet was dropped
   before the loader reached the aborted job, the reservation starts after it
