@@ -120,7 +120,7 @@ def main():
     args = parser.parse_args()
 
     header = ("block", "cells", "area_um2", "routed", "drc", "setup_wc", "hold_wc", "setup_bc",
-              "hold_bc", "rst_max", "rst_min", "clk_bc_min", "peak_gb", "result")
+              "hold_bc", "rst_max", "rst_min", "clk_bc_min", "peak_gib", "result")
     rows = []
     failed = False
     for block in args.blocks:
@@ -131,7 +131,7 @@ def main():
             if block != row["design"] and not block.startswith(row["design"] + "_"):
                 raise ReportError(f"{reports}: report is for {row['design']}")
             row["drc"] = read_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
-            row["peak_gb"] = read_peak_memory(logs)
+            row["peak_gib"] = read_peak_memory(logs)
         except ReportError as error:
             print(f"error: {block}: {error}", file=sys.stderr)
             failed = True
@@ -147,7 +147,7 @@ def main():
                      f"{row['drc']}", slack(row["setup_ws_wc_ps"]), slack(row["hold_ws_wc_ps"]),
                      slack(row["setup_ws_bc_ps"]), slack(row["hold_ws_bc_ps"]),
                      slack(row["reset_max_slack_ps"]), slack(row["reset_min_slack_ps"]),
-                     f"{row['clock_latency_bc_ps'][0]:.2f}", f"{row['peak_gb']:.2f}", result))
+                     f"{row['clock_latency_bc_ps'][0]:.2f}", f"{row['peak_gib']:.2f}", result))
 
     widths = [max(len(str(line[column])) for line in [header] + rows)
               for column in range(len(header))]

@@ -69,6 +69,7 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay min -group_path_count 3 \
     -fields {fanout cap slew} -format full_clock_expanded >> $paths_file
 }
+
 # CLOCK INSERTION DELAY
 # Earliest and latest arrival of the rising clock edge at a register or macro of the block. The
 # earliest one at the fast corner bounds the minimum input delay of the units this block drives.
