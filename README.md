@@ -242,6 +242,9 @@ on the blocks without a report. What happened to the others:
   the macros 180 ps after the edge. In the second attempt they are placed in
   one row (`syn/macros_ram_768x60.tcl`), the hold repair may use up to 100% of
   the instances, and it met with 995 hold buffers.
+- `htd_regs`, `htd_iter_ctrl`, `htd_ext_mem` without its RAMs, the 24 x 128
+  hard-decision RAM and `htd_perm_net` were not laid out on the constraints
+  above for lack of time, and their rows are from the earlier constraints.
 - On the earlier constraints, `htd_iter_ctrl` missed setup at the slow
   corner by 26.3 ps in its first attempt, on the path from the job ring's descriptors through the next-job
   configuration to `ctrl_next_cfg`, which crossed the block with 40% of the
