@@ -121,7 +121,7 @@ figure names the make target that measured it.
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 606,848 cells, 66,099 flops, 191 macros, worst setup slack +301.2 ps | `make synth` |
 | Synthesis at S=4, same | 2604 ps | 261,365 cells, 32,134 flops, 37 macros, worst setup slack +211.8 ps | `make synth NUM_SISO=4` |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | On the constraints of this release, `htd_reset_sync`, `htd_qpp_agu`, `htd_output` and the 768 x 60 RAM met and `htd_llr_loader` ran out of memory in detailed routing. The other blocks have rows from the earlier constraints only, among them `htd_siso`, which missed hold at BC by 8.7 ps, and `htd_siso_array`, which has no layout (table below). | `make pnr BLOCK=...`, `make pnr-report` |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | On the constraints of this release, `htd_reset_sync`, `htd_qpp_agu`, `htd_output`, the 768 x 60 RAM and `htd_crc` met and `htd_llr_loader` ran out of memory in detailed routing. The other blocks have rows from the earlier constraints only, among them `htd_siso`, which missed hold at BC by 8.7 ps, and `htd_siso_array`, which has no layout (table below). | `make pnr BLOCK=...`, `make pnr-report` |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` |
 
@@ -211,7 +211,7 @@ SISO. All other rows are from the constraints above.
 | `htd_ext_mem` without its RAMs | 3,717 | 330.0 | all | 0 | +140.1 / +13.0 | +320.5 / +6.3 | +1261.3 / +16.1 | not recorded | met, earlier constraints |
 | `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | not recorded | met, earlier constraints |
 | `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 2,001 | 1846.6 | all | 0 | +756.2 / +72.2 | +1121.8 / +24.0 | no reset | 2.66 | met, second attempt, macros placed by hand |
-| `htd_crc` | 21,637 | 2813.7 | all | 0 | +844.5 / +99.6 | +1246.6 / +29.1 | +1234.5 / +38.0 | not recorded | met, second attempt, earlier constraints |
+| `htd_crc` | 19,810 | 2680.4 | all | 0 | +901.3 / +49.7 | +1244.5 / +36.3 | +1235.6 / +39.1 | 6.84 | met |
 | `htd_output` | 5,620 | 700.0 | all | 0 | +1093.7 / +10.6 | +1356.7 / +7.4 | +1438.0 / +13.7 | 3.04 | met |
 
 `make pnr-report` gives the rows of the laid-out blocks and fails, as it must,
@@ -250,7 +250,7 @@ on the blocks without a report. What happened to the others:
   configuration to `ctrl_next_cfg`, which crossed the block with 40% of the
   period budgeted on each side. Its second attempt used the 10% budget of the
   ring inputs. `htd_crc` met in its second attempt, after more hold buffers
-  were allowed.
+  were allowed. On the constraints above, `htd_crc` met in its first attempt.
 
 ## Known issues
 
@@ -266,8 +266,9 @@ on the blocks without a report. What happened to the others:
   are not built.
 - The layout of the S=4 build is incomplete (`make pnr`, table under
   Layout). On the constraints of this release, `htd_reset_sync`,
-  `htd_qpp_agu`, `htd_output` and the 768 x 60 extrinsic RAM met every
-  criterion, and `htd_llr_loader` ran out of memory in detailed routing. The
+  `htd_qpp_agu`, `htd_output`, the 768 x 60 extrinsic RAM and `htd_crc` met
+  every criterion, and `htd_llr_loader` ran out of memory in detailed
+  routing. The
   other blocks have rows from the earlier constraints only, with zero minimum
   input delays, and `htd_siso` and `htd_siso_array` also from the earlier RTL
   of the SISO. Among those, `htd_siso` missed hold at the fast corner by
@@ -278,9 +279,9 @@ on the blocks without a report. What happened to the others:
   the same time.
 - Hold repair still pads the decoder's own inputs and `rst_n`, whose minimum
   delays are zero, and every unit input whose registers the block's clock
-  reaches more than 55.12 ps after the edge. The 768 x 60 extrinsic RAM took
-  995 hold buffers, and the loader's clock arrives 328 ps to 530 ps after the
-  edge.
+  reaches more than 55.12 ps after the edge. `htd_crc` took 1,993 hold
+  buffers (3,820 with zero minimum delays), the 768 x 60 extrinsic RAM 995,
+  and the loader's clock arrives 328 ps to 530 ps after the edge.
 - A tag aborted while its job is queued stays reserved until its stale packet
   is dropped or a later job's packet loads. When the stale packet was dropped
   before the loader reached the aborted job, the reservation starts after it
