@@ -121,7 +121,7 @@ figure names the make target that measured it.
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,827 cells, 71,285 flops, 191 macros, worst setup slack +161.4 ps | `make synth` |
 | Synthesis at S=4, same | 2604 ps | 278,541 cells, 33,418 flops, 37 macros, worst setup slack +176.3 ps | `make synth NUM_SISO=4` |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 13 blocks met, 4 of them on the constraints of this release (`htd_reset_sync`, `htd_qpp_agu`, `htd_output`, the 768 x 60 RAM) and 6 on the earlier ones with zero minimum input delays; `htd_siso` has no layout of this RTL, `htd_llr_loader` ran out of memory in detailed routing, and the shared part of `htd_siso_array` has no layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 13 blocks met, 5 of them on the constraints of this release (`htd_reset_sync`, `htd_qpp_agu`, `htd_output`, the 768 x 60 RAM, `htd_crc`) and 5 on the earlier ones with zero minimum input delays; `htd_siso` has no layout of this RTL, `htd_llr_loader` ran out of memory in detailed routing, and the shared part of `htd_siso_array` has no layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` |
 
@@ -211,7 +211,7 @@ SISO. All other rows are from the constraints above.
 | `htd_ext_mem` without its RAMs | 3,717 | 330.0 | all | 0 | +140.1 / +13.0 | +320.5 / +6.3 | +1261.3 / +16.1 | not recorded | met, earlier constraints |
 | `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | not recorded | met, earlier constraints |
 | `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 2,001 | 1846.6 | all | 0 | +756.2 / +72.2 | +1121.8 / +24.0 | no reset | 2.66 | met, second attempt, macros placed by hand |
-| `htd_crc` | 21,637 | 2813.7 | all | 0 | +844.5 / +99.6 | +1246.6 / +29.1 | +1234.5 / +38.0 | not recorded | met, second attempt, earlier constraints |
+| `htd_crc` | 19,810 | 2680.4 | all | 0 | +901.3 / +49.7 | +1244.5 / +36.3 | +1235.6 / +39.1 | 6.84 | met |
 | `htd_output` | 5,620 | 700.0 | all | 0 | +1093.7 / +10.6 | +1356.7 / +7.4 | +1438.0 / +13.7 | 3.04 | met |
 
 `make pnr-report` gives the rows of the laid-out blocks and fails, as it must,
@@ -225,12 +225,13 @@ on the blocks without a report. What happened to the others:
 - `htd_llr_loader` was laid out alone on the constraints above and met
   timing at global routing (worst setup slack +60.3 ps), with its clock
   reaching the registers 328 ps to 530 ps after the edge at the fast corner
-  on its 257 um die. Its detailed routing grew to 16.3 GB at 20% of the first
+  on its 257 um die. Its detailed routing grew to 16,305 MB at 20% of the first
   pass and was stopped by the kernel at 16.43 GiB, when the machine ran out
   of memory. It was not run again, because a second run would need the same
-  memory and leave none to the other users of the machine. The shared part of
-  `htd_siso_array` was stopped the same way at 6.9 GB on the earlier
-  constraints and has not been re-run.
+  memory and leave none to the other users of the machine.
+- The shared part of `htd_siso_array` was stopped by the kernel in detailed
+  routing at 6.9 GB on the earlier constraints, while other blocks ran, and
+  has not been run again.
 - The 768 x 60 extrinsic RAM failed twice on the earlier constraints before
   routing: at 40% utilization the macro placer found no arrangement of its
   six macros, and at 20% the hold repair at clock tree synthesis reached its
@@ -241,28 +242,37 @@ on the blocks without a report. What happened to the others:
   the macros 180 ps after the edge. In the second attempt they are placed in
   one row (`syn/macros_ram_768x60.tcl`), the hold repair may use up to 100% of
   the instances, and it met with 995 hold buffers.
-- `htd_iter_ctrl` missed setup at the slow corner by 26.3 ps in its first
-  attempt, on the path from the job ring's descriptors through the next-job
+- `htd_regs`, `htd_iter_ctrl`, `htd_ext_mem` without its RAMs, the 24 x 128
+  hard-decision RAM and `htd_perm_net` were not laid out on the constraints
+  above for lack of time, and their rows are from the earlier constraints.
+- On the earlier constraints, `htd_iter_ctrl` missed setup at the slow
+  corner by 26.3 ps in its first attempt, on the path from the job ring's descriptors through the next-job
   configuration to `ctrl_next_cfg`, which crossed the block with 40% of the
   period budgeted on each side. Its second attempt used the 10% budget of the
   ring inputs. `htd_crc` met in its second attempt, after more hold buffers
-  were allowed.
+  were allowed. On the constraints above, `htd_crc` met in its first attempt.
 
 ## Known issues
 
 - The layout of the S=4 build is incomplete (`make pnr`, table under
-  Layout). 10 of its 13 blocks met every criterion, but only 4 of them on the
+  Layout). 10 of its 13 blocks met every criterion, but only 5 of them on the
   constraints of this release, which give unit data inputs a minimum delay of
-  55.12 ps. The other 6 were laid out on the earlier constraints with zero
-  minimum input delays and have not been re-run, and they carry the hold
-  buffers that those gave every registered input (3,820 in `htd_crc`).
-  `htd_siso` has no layout of the lane with the acquisition (the earlier
-  lane missed hold at the fast corner by 8.7 ps). `htd_llr_loader`, laid out
-  alone, met timing at global routing and was stopped by the kernel at
-  16.4 GiB in detailed routing while simulations ran beside it. The shared
-  part of `htd_siso_array` has no layout.
+  55.12 ps. The other 5 were laid out on the earlier constraints with zero
+  minimum input delays and have not been re-run. `htd_siso` has no layout of
+  the lane with the acquisition (the earlier lane missed hold at the fast
+  corner by 8.7 ps). `htd_llr_loader`, laid out alone, met timing at global
+  routing and was stopped by the kernel at 16.4 GiB in detailed routing while
+  simulations ran beside it. The shared part of `htd_siso_array` has no
+  layout.
 - Each layout block is timed with budgets on its ports, and the assembled
-  units have not been timed together after layout.
+  units have not been timed together after layout. The minimum delay of the
+  unit inputs assumes that the clock reaches the clock pin of every unit at
+  the same time.
+- Hold repair still pads the decoder's own inputs and `rst_n`, whose minimum
+  delays are zero, and every unit input whose registers the block's clock
+  reaches more than 55.12 ps after the edge. `htd_crc` took 1,993 hold
+  buffers (3,820 with zero minimum delays), the 768 x 60 extrinsic RAM 995,
+  and the loader's clock arrives 328 ps to 530 ps after the edge.
 - A tag aborted while its job is queued stays reserved until its stale packet
   is dropped or a later job's packet loads. When the stale packet was dropped
   before the loader reached the aborted job, the reservation starts after it
