@@ -24,12 +24,6 @@ module htd_siso_array
 
   localparam int unsigned NUM_CODES = 2;
 
-  typedef logic [WIN_STEP_WIDTH-1:0] win_step_t;
-
-  function automatic logic win_bottom(win_step_t offset);
-    return (offset == '0);
-  endfunction
-
   function automatic metric_vec_t known_state_zero();
     metric_vec_t metrics;
     for (int unsigned state = 0; state < NUM_STATES; state++) begin

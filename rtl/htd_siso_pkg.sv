@@ -27,6 +27,7 @@ package htd_siso_pkg;
   typedef logic signed [GAMMA_WIDTH-1:0] gamma_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
   typedef logic [STATE_WIDTH-1:0] state_t;
+  typedef logic [WIN_STEP_WIDTH-1:0] win_step_t;
   typedef logic [WIN_BANK_WIDTH-1:0] win_bank_t;
   typedef logic [WIN_ADDR_WIDTH-1:0] win_addr_t;
   typedef logic [ACQ_IDX_WIDTH-1:0] acq_idx_t;
@@ -169,6 +170,19 @@ package htd_siso_pkg;
     metric_t distance;
     distance = metric - minimum;
     return (distance > metric_t'(NII_METRIC_MAX)) ? metric_t'(NII_METRIC_MAX) : distance;
+  endfunction
+
+  // WINDOW STEPS
+  function automatic logic win_top(win_step_t offset);
+    return &offset;
+  endfunction
+
+  function automatic logic win_bottom(win_step_t offset);
+    return (offset == '0);
+  endfunction
+
+  function automatic win_t win_index(step_t step);
+    return win_t'(step >> WIN_STEP_WIDTH);
   endfunction
 
   // BOUNDARY STORE ROWS OF ONE CODE

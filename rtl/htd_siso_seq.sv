@@ -58,7 +58,6 @@ module htd_siso_seq
   localparam int unsigned LIST_SIZE = ACQ_QUEUE_DEPTH + 2;
   localparam int unsigned COUNT_WIDTH = $clog2(LIST_SIZE + 1);
 
-  typedef logic [WIN_STEP_WIDTH-1:0] win_step_t;
   typedef logic [COUNT_WIDTH-1:0] count_t;
 
   typedef enum logic [1:0] {
@@ -79,18 +78,6 @@ module htd_siso_seq
     acq_idx_t   last_idx;   // steps minus one
     win_desc_t  win;
   } acq_req_t;
-
-  function automatic logic win_top(win_step_t offset);
-    return &offset;
-  endfunction
-
-  function automatic logic win_bottom(win_step_t offset);
-    return (offset == '0);
-  endfunction
-
-  function automatic win_t win_index(step_t step);
-    return win_t'(step >> WIN_STEP_WIDTH);
-  endfunction
 
   function automatic win_addr_t win_addr(win_bank_t bank, win_step_t offset);
     return {bank, offset};

@@ -59,16 +59,6 @@ module htd_siso_array_checker
   localparam int unsigned OUTPUT_LATENCY = 8;  // reader start to the window's first output
   localparam int unsigned STACK_READ_DELAY = 3;  // reader request to the earliest stack read
 
-  typedef logic [WIN_STEP_WIDTH-1:0] win_step_t;
-
-  function automatic win_t win_index(step_t step);
-    return win_t'(step >> WIN_STEP_WIDTH);
-  endfunction
-
-  function automatic logic win_bottom(win_step_t offset);
-    return (offset == '0);
-  endfunction
-
   function automatic step_t win_top_step(win_t win, step_t last_step);
     logic [STEP_WIDTH:0] top;
     top = ((STEP_WIDTH + 1)'(win) << WIN_STEP_WIDTH) + (STEP_WIDTH + 1)'(WIN_STEPS - 1);
