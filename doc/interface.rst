@@ -72,8 +72,8 @@ Widths use ``LLR_WIDTH`` (``LW``, default 6) and ``TAG_WIDTH`` (8).
    * - ``llr_tuser``
      - in
      - 9
-     - ``{sop, tag}``: bit 8 marks the first beat of a packet, bits 7:0 carry
-       the job tag on every beat
+     - ``{sop, tag}``, bit 8 marks the first beat of a packet and bits 7:0
+       carry the job tag on every beat
    * - ``llr_tlast``
      - in
      - 1
@@ -89,7 +89,8 @@ Widths use ``LLR_WIDTH`` (``LW``, default 6) and ``TAG_WIDTH`` (8).
    * - ``hard_tuser``
      - out
      - 9
-     - ``{sop, tag}``: bit 8 marks the first beat of a packet
+     - ``{sop, tag}``, bit 8 marks the first beat of a packet and bits 7:0
+       carry the job tag on every beat
    * - ``hard_tlast``
      - out
      - 1
@@ -233,13 +234,13 @@ status is still open, so a job that was rejected, finished with INPUT_ERROR,
 aborted or decided is not matched, even while its completion waits behind
 older jobs. What the abort does depends on the state of that job:
 
-- queued: it completes ABORTED in order, and its tag is reserved (see Where
-  requests meet)
-- loading: the rest of its packet is dropped, it completes ABORTED
-- loaded: it completes ABORTED without decoding, and its side is freed
-- decoding: it stops issuing reads, its in-flight data are discarded, it
-  completes ABORTED with the halves completed so far, and the next job starts
-  only when its pipeline is empty
+- A queued job completes ABORTED in order, and its tag is reserved (see Where
+  requests meet).
+- A loading job has the rest of its packet dropped and completes ABORTED.
+- A loaded job completes ABORTED without decoding, and its side is freed.
+- A decoding job stops issuing reads, its in-flight data are discarded, and it
+  completes ABORTED with the halves completed so far. The next job starts
+  only when its pipeline is empty.
 
 A half counts as completed once all of its extrinsic write-backs have been
 performed, which includes a half whose last write-back is performed while the
@@ -372,32 +373,33 @@ offsets and fields.
 Where requests meet
 -------------------
 
-- An abort write and the last-half decision of the same job in one cycle: the
-  decision wins.
-- An abort write and the input error of the same job in one cycle: the input
-  error wins.
-- A completion pop and a new completion in one cycle: both take effect.
-- A push in the cycle in which a slot is freed: the push sees the slots as
-  they were at the start of the cycle.
-- A CRC stop and an agreement stop after the same half: the stop reason is CRC.
-- A ``STAT_CLEAR`` write and a counted event in one cycle: every counter reads
-  zero after the clear, so that event is not counted.
-- A packet beat and an abort of the same job in one cycle: the beat is part of
-  the loading job, which then completes ABORTED.
-- A ``sop`` beat accepted in cycle N inside the packet of a loading job, and an
-  abort of that job: the cut is the job's input error and happens in cycle
-  N + 1. An abort write whose access cycle is N + 1 meets that input error,
-  which wins. The job completes INPUT_ERROR, and the abort acts on the oldest
-  other open job with the tag or sets ``STATUS.ABORT_NO_MATCH``. An abort write
+- When an abort write and the last-half decision of the same job fall in one
+  cycle, the decision wins.
+- When an abort write and the input error of the same job fall in one cycle,
+  the input error wins.
+- A completion pop and a new completion in one cycle both take effect.
+- A push in the cycle in which a slot is freed sees the slots as they were at
+  the start of the cycle.
+- When a CRC stop and an agreement stop hold after the same half, the stop
+  reason is CRC.
+- When a ``STAT_CLEAR`` write and a counted event fall in one cycle, every
+  counter reads zero after the clear, so that event is not counted.
+- When a packet beat and an abort of the same job fall in one cycle, the beat
+  is part of the loading job, which then completes ABORTED.
+- When a ``sop`` beat is accepted in cycle N inside the packet of a loading
+  job, the cut is the job's input error and happens in cycle N + 1. An abort
+  write of that job whose access cycle is N + 1 meets that input error, which
+  wins. The job completes INPUT_ERROR, and the abort acts on the oldest other
+  open job with the tag or sets ``STATUS.ABORT_NO_MATCH``. An abort write
   whose access cycle is N or earlier completes the job ABORTED. Neither case
   sets ``STATUS.UNKNOWN_PACKET``, and in both the ``sop`` beat is not consumed
   by the cut job but starts a new placement after its completion.
-- A reservation and the end of the reservation of another tag in one cycle:
+- A reservation and the end of the reservation of another tag in one cycle
   both take effect.
-- A reservation and the end of the reservation of the same tag in one cycle:
-  the tag stays reserved.
-- A push in the cycle in which its tag becomes reserved or free: the push sees
-  the reservations as they were at the start of the cycle.
+- When a reservation and the end of the reservation of the same tag fall in
+  one cycle, the tag stays reserved.
+- A push in the cycle in which its tag becomes reserved or free sees the
+  reservations as they were at the start of the cycle.
 
 A job aborted while queued has not started loading, but its packet may still
 be on its way. We reserve its tag so that this stale packet cannot load
