@@ -288,7 +288,8 @@ at P=16 takes 192 + 39 = 231 cycles. Twelve halves then take 2772 cycles, and
 the SISO recursions hold a valid step in 192 + 16 + 7 = 215 of them (93%),
 because the forward recursion runs for the 192 issue cycles and the backward
 recursion for the last window's 16 steps after the acquisition delay of 7
-cycles. The acquisition recursion is not counted as busy.
+cycles. The acquisition recursion is not counted as busy. ``uc1_throughput``
+measures the same half period and completion spacing (``make test-long``).
 
 The write-back routing store holds ``4*W/2`` steps. Step ``t``'s routing is
 written one cycle after its issue and read at its write-back, at most
@@ -372,8 +373,8 @@ Boundary metrics
    ``p > 0`` starts with lane ``p-1``'s final forward metrics (step ``M``) from
    the previous half of the same code, or all zero in halves 0 and 1. The
    forward recursion runs through all windows of a lane without restarting.
-   Window ``w`` covers radix-4 steps ``w*W/2`` to ``min((w+1)*W/2, L) - 1``;
-   the last window is shorter when ``W`` does not divide ``M``.
+   Window ``w`` covers radix-4 steps ``w*W/2`` to ``min((w+1)*W/2, L) - 1``.
+   The last window is shorter when ``W`` does not divide ``M``.
 
    The backward recursion of the last window of lane ``P-1`` starts from the
    tail metrics. Every other window starts from the result of an acquisition,
@@ -431,11 +432,11 @@ Boundary metrics
    Without the acquisition, each window started directly from the vector the
    previous half stored at its end, which lags the current a priori values by
    one iteration. The coding loss against floating-point Max-Log-MAP was then
-   0.15 to 0.19 dB at FER 1e-2. ``doc/verification.rst`` gives the loss with
-   ``ACQ_LEN`` of 8 and 16 trellis steps. We build 8, which meets the limit
-   at both sizes with margin and adds 7 cycles per half. With 16 the plain
-   schedule above adds 15 cycles per half (239 against the 232 that
-   192 cycles plus 40 of overhead allow), and at W=16 an acquisition would
+   0.15 to 0.19 dB at FER 1e-2 (``make perf``). ``doc/verification.rst`` gives
+   the loss with ``ACQ_LEN`` of 8 and 16 trellis steps. We build 8, which
+   meets the limit at both sizes with margin and adds 7 cycles per half. With
+   16 the plain schedule above adds 15 cycles per half (239 against the 232
+   that 192 cycles plus 40 of overhead allow), and at W=16 an acquisition would
    cover a whole window, so no ``BA`` vector would exist and the ``next``
    buffer would be rewritten before it is read.
 
@@ -585,9 +586,9 @@ Hard-decision buffers
    including one performed in the abort cycle. The output unit takes buffers in
    order, and releases each with ``output_ext_release_*``. Even word ``a`` of a
    buffer holds, at bit ``lane*32 + i``, the hard bit of even row ``32*a + i``
-   of that lane's bank; odd words likewise. One read port serves the CRC
-   second pass, which has priority, and the output unit, which gets
-   ``ext_output_hd_gnt``. Read data follow the accepted request by one cycle.
+   of that lane's bank, and odd words hold the odd rows in the same way. One
+   read port serves the CRC second pass, which has priority, and the output
+   unit, which gets ``ext_output_hd_gnt``. Read data follow the accepted request by one cycle.
 
 CRC
    ``crc_ctrl_result_valid`` and ``crc_ctrl_pass`` report every natural half.
