@@ -56,8 +56,8 @@ A window starts at reset release or at a ``STAT_CLEAR`` write and ends at the
 ``STAT_SISO_BUSY`` read. Its edges are taken two cycles wide to each side,
 because the cycle in which the clear and the read act is not specified to the
 cycle. A flushed half counts only towards the upper bound. At K=6144 in the
-default build (``uc1_throughput``) the two bounds are 14 cycles apart per half,
-which is the tolerance of the check.
+default build (``uc1_throughput`` in ``make test-long``) the two bounds are 14
+cycles apart per half, which is the tolerance of the check.
 
 Test list
 ---------
@@ -625,8 +625,8 @@ acquisition the limit cannot change an output for any input. Every stored
 vector lies at least three trellis steps into a backward recursion, after an
 acquisition or after the tail unit, where the spread is at most ``3*DELTA``.
 The first acquisition compare fed by ``B0`` over a two-step window reached
-138, 282 and 1143 at LLR_WIDTH 5, 6 and 8. These are the largest values found by the search and the sweep, not
-proved bounds.
+138, 282 and 1143 at LLR_WIDTH 5, 6 and 8. These are the largest values
+found by the search and the sweep, not proved bounds.
 
 Cover points
 ------------
