@@ -1,12 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and
-worked concrete cases through it. A second review later added four cases at the
-stream and completion boundaries. Every case below held for the plan it was
-found in. The table keeps the failing case, its severity, the fix and the test
-or run that covers it. Test names refer to the top-level testbench
-(``dv/tb``) unless a unit testbench or a make target is named.
+Before design work, concrete cases were worked through the planned design,
+and four more cases at the stream and completion boundaries were added later.
+Every case below held for the design it was found in. Test names refer to the
+top-level testbench (``dv/tb``) unless a unit testbench or a make target is
+named.
 
 .. list-table::
    :header-rows: 1
@@ -15,7 +14,7 @@ or run that covers it. Test names refer to the top-level testbench
    * - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - Input packets placed by counting beats. A lost TLAST shifts every later
        packet onto the wrong job and the last job waits forever. A reset in
        mid-packet does the same.
@@ -158,10 +157,9 @@ or run that covers it. Test names refer to the top-level testbench
 SISO stores in register files
 -----------------------------
 
-Moving each SISO's window buffer and alpha stack from flops into one-read
-one-write register-file macros was reviewed before its RTL by a reviewer who
-had only the requirements and the plan of the change. The cases it showed and
-the questions it left open are below.
+Each SISO's window buffer and alpha stack moved from flops into one-read
+one-write register-file macros. Before its RTL, the planned change was worked
+through for the cases and open questions below.
 
 .. list-table::
    :header-rows: 1
@@ -170,7 +168,7 @@ the questions it left open are below.
    * - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - Only the default build would run on the macro path, so a wrong address
        or bit mapping at another window length or LLR width would go unseen.
      - Data corruption
@@ -178,7 +176,7 @@ the questions it left open are below.
        models at two builds with 32-row and 64-row stores and LLR widths 6
        and 8.
      - ``make test-macros`` at (4, 32, 6) and (8, 64, 8)
-   * - The macro counts of the plan hold only at W=32 and LLR_WIDTH=6.
+   * - The planned macro counts hold only at W=32 and LLR_WIDTH=6.
      - Area
      - The counts per window length are given in the microarchitecture
        document.
@@ -206,11 +204,9 @@ Backward acquisition
 --------------------
 
 The backward acquisition of every half changes the SISO schedule, the window
-stores and the boundary metric store. Its plan was reviewed before its RTL by
-a reviewer who had only the requirements, the microarchitecture document and
-the plan. The reviewer worked the cases below cycle by cycle from the plan's
-pipeline. The first five rows are faults it showed, the others are the cases
-it worked and found sound.
+stores and the boundary metric store. Before its RTL, the cases below were
+worked cycle by cycle through the planned pipeline. The first five rows are
+faults, and the others are cases found sound.
 
 .. list-table::
    :header-rows: 1
@@ -219,7 +215,7 @@ it worked and found sound.
    * - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - K=1056 at S=16, W=32 (windows of 16, 16 and 1 radix-4 steps). The last
        window's acquisition starts while window 1 still waits for the backward
        recursion and overwrites window 1's acquired vector, so steps 16 to 31
@@ -232,7 +228,7 @@ it worked and found sound.
      - ``acq_short_windows`` at the default build and in ``make test-params``,
        SISO checker assertion that the acquired vector is never overwritten
        while a window waits for it
-   * - The plan's busy share of 93% counts cycles in which only backward
+   * - The planned busy share of 93% counts cycles in which only backward
        passes run. If busy meant a lane taking in a step, the share would be
        192/231 = 83%, below the 85% limit.
      - Wrong figure
@@ -248,7 +244,7 @@ it worked and found sound.
        cycles per 8-cycle window.
      - Cannot be built
      - The acquisition is 8 trellis steps long, which meets the coding-loss
-       limit. The plan's fallback to 16 was dropped.
+       limit. The planned fallback to 16 was dropped.
      - ``make perf``, ``uc1_throughput``
    * - At P=S lane S-1 reads a neighbour ``head`` buffer and store column that
        do not exist.
@@ -313,9 +309,9 @@ it worked and found sound.
      - None needed. The SISO checker asserts that no two store writes fall in
        one cycle.
      - ``uc1_throughput``, ``uc2_bitexact``, SISO unit testbench
-   * - Cycle budget at K=6144, P=16, W=32: gap 39 cycles, half 231 cycles
-       (limit 232), completions 2772 cycles apart at six iterations (limit
-       2900).
+   * - Cycle budget at K=6144, P=16, W=32. The gap is 39 cycles, a half
+       takes 231 cycles (limit 232), and completions are 2772 cycles apart at
+       six iterations (limit 2900).
      - None found
      - None needed
      - ``uc1_throughput`` (``make test``, ``make test-long``)
