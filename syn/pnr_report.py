@@ -104,6 +104,13 @@ def verdict(row):
         misses.append("unrouted")
     if row["drc"] > 0:
         misses.append("drc")
+    for key in RESET_KEYS:
+        if row[key] is not None and row[key] < 0:
+            misses.append(key.replace("_slack_ps", ""))
+    if row["max_slew_violations"] > 0:
+        misses.append("max_slew")
+    if row["max_cap_violations"] > 0:
+        misses.append("max_cap")
     for corner in CORNERS:
         if row[f"setup_ws_{corner}_ps"] < 0:
             misses.append(f"setup_{corner}")
