@@ -92,6 +92,12 @@ Registers
    * - ``reg_stats_on_entry``
      - Job counters count when a completion enters the FIFO, before it is
        read, and ``apb_pready`` stays high outside reset
+   * - ``reg_fifo_full_decoded``
+     - Sixteen jobs, decoded, rejected and with an input error, finish behind
+       a full completion FIFO. ``LEVEL`` shows 16 slots and 16 completions, a
+       further push fails, and aborts of their tags set ``ABORT_NO_MATCH``.
+       Each pop moves one completion into the FIFO, and only then do the job
+       counters and ``STAT_CRC_PASS`` count it.
 
 Decoding
 ~~~~~~~~
@@ -188,6 +194,11 @@ Mixed traffic and robustness
    * - ``mixed_rejected``
      - Each validation rule, rejected pushes in a row, and a legal pair that
        is not a permutation
+   * - ``mixed_rejected_sweep``
+     - Every 13-bit K outside the LTE set, and for every legal K an f1 or f2
+       at or above K, an even f1 and an odd f2. Legal pairs ``(K-1, K-2)``
+       at the edge sizes of each step are accepted, and decoded jobs between
+       the rejected pushes decode exactly.
    * - ``mixed_iterations``
      - Every iteration count from 1 to 8 at the limit and with early stop
    * - ``robust_backpressure``
@@ -396,16 +407,19 @@ CI and are marked (long).
        past K, and a beat held stable while ``hard_tready`` is low.
    * - Job ring and completion FIFO
      - Job flow (interface)
-     - ``reg_level_full``, ``mixed_random``, every test
+     - ``reg_level_full``, ``reg_fifo_full_decoded``, ``mixed_random``, every
+       test
      - Completions arrive in submission order. ``LEVEL`` counts 16 slots and
        16 completions, a push to full slots gets ``pslverr`` and sets
        ``SLOT_FULL``, and completions wait in their slots while the FIFO is
-       full.
+       full, also those of decoded jobs, with their fields intact.
    * - Descriptor validation
      - Descriptor validation (interface)
-     - ``mixed_rejected``, ``mixed_random``, ``frame_rejected_desc``
+     - ``mixed_rejected``, ``mixed_rejected_sweep``, ``mixed_random``,
+       ``frame_rejected_desc``
      - Each rule gives REJECTED in order with zero halves, no decode and no
-       output, and no input is consumed. A legal pair that is not a
+       output, and no input is consumed. Every illegal K is rejected, and f1
+       and f2 are accepted exactly up to K-1. A legal pair that is not a
        permutation completes and leaves later jobs exact.
    * - Iteration limit of 1 to 8
      - Early stop and iteration count (microarchitecture)
@@ -478,9 +492,11 @@ CI and are marked (long).
        every test.
    * - Statistics
      - Registers (interface)
-     - ``reg_stats``, ``reg_stats_on_entry``, ``uc1_throughput``
+     - ``reg_stats``, ``reg_stats_on_entry``, ``reg_fifo_full_decoded``,
+       ``uc1_throughput``
      - Every counter against the testbench count, job counters already
-       counted while the completion waits in the FIFO, ``STAT_CLEAR``,
+       counted while the completion waits in the FIFO and not yet while it
+       waits in its slot, ``STAT_CLEAR``,
        ``STAT_CYCLES`` against the elapsed cycles, and ``STAT_SISO_BUSY``
        within the testbench bounds.
    * - Reset

@@ -109,6 +109,98 @@ HTD_TEST(mixed_rejected, 300000) {
   env.finish();
 }
 
+namespace {
+
+// K rule as the interface notes give it, kept apart from the model
+bool lte_block_size(int k) {
+  if (k >= 40 && k <= 512) return k % 8 == 0;
+  if (k >= 528 && k <= 1024) return k % 16 == 0;
+  if (k >= 1056 && k <= 2048) return k % 32 == 0;
+  if (k >= 2112 && k <= 6144) return k % 64 == 0;
+  return false;
+}
+
+}  // namespace
+
+// Every 13-bit K outside the LTE set, and the f1 and f2 rules at their edges for every legal K.
+// A legal pair just below K is accepted even when it is not a permutation, and decoded jobs
+// between the rejected pushes show that no input was taken.
+HTD_TEST(mixed_rejected_sweep, 2500000) {
+  begin(env);
+  int legal_count = 0;
+  for (int k = 0; k < 8192; ++k) {
+    if (lte_block_size(k) != htd_model::is_legal_k(k)) {
+      throw TestFailure("K rule and model disagree at K " + std::to_string(k));
+    }
+    legal_count += lte_block_size(k) ? 1 : 0;
+  }
+  if (legal_count != 188) throw TestFailure(std::to_string(legal_count) + " legal K values");
+
+  int tag = 0;
+  int rejected = 0;
+  int accepted = 0;
+  auto reject = [&](int k, int f1, int f2) {
+    Descriptor desc;
+    desc.tag = tag++ & 0xFF;
+    desc.k = k;
+    desc.f1 = f1;
+    desc.f2 = f2;
+    desc.iter_m1 = env.random_int(0, 7);
+    desc.stop_crc = env.chance(0.5);
+    if (descriptor_legal(desc)) throw TestFailure("sweep made a legal descriptor");
+    env.push(env.make_rejected(desc));
+    ++rejected;
+  };
+  auto decoded_job = [&] {
+    env.submit(small_job(env, tag++ & 0xFF));
+    ++accepted;
+  };
+
+  // K OUTSIDE THE SET
+  for (int k = 0; k < 8192; ++k) {
+    if (lte_block_size(k)) continue;
+    const int f1 = k > 1 ? 2 * env.random_int(0, (k - 2) / 2) + 1 : 1;
+    const int f2 = k > 2 ? 2 * env.random_int(0, (k - 1) / 2) : 0;
+    reject(k, f1, f2);
+    if (rejected % 500 == 0) decoded_job();
+  }
+
+  // F1 AND F2 EDGES
+  for (int k : htd_model::legal_k_values()) {
+    int f1 = 0, f2 = 0;
+    htd_model::find_qpp_pair(k, env.rng()(), f1, f2);
+    reject(k, k + 1, f2);
+    reject(k, f1, k);
+    reject(k, k - 2, f2);
+    reject(k, f1, k - 1);
+    reject(k, 8191, 8190);
+    if (k % 1024 == 0) decoded_job();
+  }
+
+  // LEGAL PAIRS JUST BELOW K
+  for (int k : {40, 512, 528, 1024, 1056, 2048, 2112, 6144}) {
+    Descriptor desc = make_desc(env, k, tag++ & 0xFF);
+    desc.f1 = k - 1;
+    desc.f2 = k - 2;
+    desc.iter_m1 = 0;
+    JobOptions options;
+    options.crc_data = false;
+    JobPtr job = env.make_job(desc, options);
+    job->exact = htd_model::qpp_is_permutation(k, desc.f1, desc.f2);
+    env.submit(job);
+    ++accepted;
+  }
+  decoded_job();
+  env.finish();
+  env.note(std::to_string(rejected) + " rejected pushes, " + std::to_string(accepted) + " accepted");
+  const uint32_t seen = env.apb_read_expect(REG_STAT_JOBS_REJECTED);
+  env.check(seen == uint32_t(rejected), "STAT_JOBS_REJECTED reads " + std::to_string(seen) +
+                                            ", expected " + std::to_string(rejected));
+  const uint32_t ok = env.apb_read_expect(REG_STAT_JOBS_OK);
+  env.check(ok == uint32_t(accepted),
+            "STAT_JOBS_OK reads " + std::to_string(ok) + ", expected " + std::to_string(accepted));
+}
+
 HTD_TEST(mixed_iterations, 300000) {
   begin(env);
   std::vector<JobPtr> limit_jobs, stop_jobs;

@@ -184,6 +184,124 @@ HTD_TEST(reg_level_full, 300000) {
   env.finish();
 }
 
+// Decoded jobs finish while the completion FIFO is full. Their completions wait in the slots, enter
+// the FIFO one per pop, and are counted by the job counters only when they enter.
+HTD_TEST(reg_fifo_full_decoded, 400000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+
+  struct Counts {
+    uint32_t ok = 0, rejected = 0, aborted = 0, input_error = 0, crc_pass = 0;
+    void add(const JobData& job) {
+      switch (job.expect_status) {
+        case JOB_OK:
+          ++ok;
+          crc_pass += job.model.crc_pass ? 1 : 0;
+          break;
+        case JOB_REJECTED: ++rejected; break;
+        case JOB_ABORTED: ++aborted; break;
+        default: ++input_error; break;
+      }
+    }
+  };
+  auto check_counts = [&](const Counts& expected, const std::string& when) {
+    expect_read(env, REG_STAT_JOBS_OK, ~0u, expected.ok, ("STAT_JOBS_OK " + when).c_str());
+    expect_read(env, REG_STAT_JOBS_REJECTED, ~0u, expected.rejected,
+                ("STAT_JOBS_REJECTED " + when).c_str());
+    expect_read(env, REG_STAT_JOBS_ABORTED, ~0u, expected.aborted,
+                ("STAT_JOBS_ABORTED " + when).c_str());
+    expect_read(env, REG_STAT_JOBS_INPUT_ERROR, ~0u, expected.input_error,
+                ("STAT_JOBS_INPUT_ERROR " + when).c_str());
+    expect_read(env, REG_STAT_CRC_PASS, ~0u, expected.crc_pass, ("STAT_CRC_PASS " + when).c_str());
+  };
+  auto wait_level = [&](uint32_t expected, int max_cycles, const std::string& what) {
+    uint32_t level = env.apb_read_expect(REG_LEVEL);
+    for (int waited = 0; level != expected && waited < max_cycles; waited += 8) {
+      env.run(8);
+      level = env.apb_read_expect(REG_LEVEL);
+    }
+    if (level != expected) env.error("LEVEL reads " + hex(level) + " " + what + ", expected " + hex(expected));
+  };
+
+  // FIFO FILL
+  std::vector<JobPtr> fill;
+  Counts counts;
+  for (int i = 0; i < kCompletionDepth; ++i) {
+    fill.push_back(small_job(env, i));
+    env.submit(fill.back());
+    counts.add(*fill.back());
+  }
+  wait_level(uint32_t(kCompletionDepth) << 8, 100000, "with the fill jobs done");
+  check_counts(counts, "with the FIFO full");
+
+  // JOBS THAT FINISH BEHIND THE FULL FIFO
+  static const int sizes[] = {40, 256, 1024, 2048, 6144};
+  const int rejected_at = 6;
+  const int broken_at = 11;
+  std::vector<JobPtr> waiting;
+  for (int i = 0; i < kSlots; ++i) {
+    const int tag = 32 + i;
+    if (i == rejected_at) {
+      Descriptor bad = make_desc(env, 1024, tag);
+      bad.k = 1040;
+      waiting.push_back(env.make_rejected(bad));
+      env.push(waiting.back());
+      continue;
+    }
+    Descriptor desc = make_desc(env, i == 0 ? 1024 : sizes[env.random_int(0, 4)], tag);
+    desc.iter_m1 = env.random_int(0, 3);
+    desc.stop_crc = i == 0 || env.chance(0.5);
+    desc.stop_agree = env.chance(0.5);
+    desc.crc_poly = env.chance(0.5) ? htd_model::CRC24A_POLY : htd_model::CRC24B_POLY;
+    waiting.push_back(awgn_job(env, desc, 0.5 + 0.25 * env.random_int(0, 6)));
+    env.push(waiting.back());
+    if (i == broken_at) {
+      expect_input_error(waiting.back());
+      LlrPacket packet = env.build_packet(*waiting.back(), true);
+      packet.resize(2);
+      packet.back().last = true;
+      env.send_beats(packet);
+    } else {
+      env.send_packet(waiting.back());
+    }
+  }
+  int decoded = 0;
+  for (const auto& job : waiting) decoded += job->expect_status == JOB_OK ? 1 : 0;
+  env.push(small_job(env, 99), true);
+  expect_read(env, REG_STATUS, 0x10F, STATUS_SLOT_FULL | STATUS_COMP_AVAILABLE,
+              "STATUS after a push to full slots");
+  env.apb_write_expect(REG_STATUS, STATUS_SLOT_FULL, false);
+
+  const size_t packets_wanted = size_t(kCompletionDepth + decoded);
+  env.run_until([&] { return env.hard_packets().size() >= packets_wanted && env.input_idle(); },
+                200000, "every waiting job to finish with the FIFO full");
+  env.run(100);
+  wait_level((uint32_t(kCompletionDepth) << 8) | uint32_t(kSlots), 0, "with every slot finished");
+  check_counts(counts, "with finished jobs waiting in their slots");
+
+  // aborts find no open job among the finished ones
+  for (int index : {3, rejected_at, broken_at}) {
+    env.apb_write_expect(REG_ABORT, uint32_t(waiting[size_t(index)]->desc.tag), false);
+    env.run(8);
+    expect_read(env, REG_STATUS, 0x10F, STATUS_ABORT_NO_MATCH | STATUS_COMP_AVAILABLE,
+                ("STATUS after an abort of waiting job " + std::to_string(index)).c_str());
+    env.apb_write_expect(REG_STATUS, STATUS_ABORT_NO_MATCH, false);
+  }
+
+  // DRAIN ONE POP AT A TIME
+  for (int i = 0; i < kSlots; ++i) {
+    env.pop_completion();
+    counts.add(*waiting[size_t(i)]);
+    wait_level((uint32_t(kCompletionDepth) << 8) | uint32_t(kSlots - 1 - i), 64,
+               "after pop " + std::to_string(i + 1));
+    check_counts(counts, "after pop " + std::to_string(i + 1));
+  }
+  env.set_polling(true);
+  env.finish();
+  check_counts(counts, "at the end");
+}
+
 HTD_TEST(reg_status_w1c, 300000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
