@@ -98,6 +98,14 @@ Registers
        further push fails, and aborts of their tags set ``ABORT_NO_MATCH``.
        Each pop moves one completion into the FIFO, and only then do the job
        counters and ``STAT_CRC_PASS`` count it.
+   * - ``reg_readonly_writes``
+     - Writes of all ones and all zeros to every read-only register, with
+       every readable register read before and after each write. The
+       statistics are non-zero from jobs of every status, and a completion
+       waits in the FIFO behind a queued job.
+   * - ``stat_clear_at_completion``
+     - A ``STAT_CLEAR`` write swept across the cycle in which a decoded job's
+       completion is counted, from reset with the same job every time
 
 Decoding
 ~~~~~~~~
@@ -179,6 +187,11 @@ Early stop
      - The gap between jobs is at most the gap between halves plus 8 cycles
    * - ``stop_same_half``
      - CRC and agreement true after the same half report the CRC stop
+   * - ``stop_crc_custom_poly``
+     - Four random polynomials other than CRC24A and CRC24B on random data,
+       with blocks that pass their polynomial, blocks that fail it, blocks
+       that end at the limit on an interleaved half and blocks built for
+       another polynomial
 
 Mixed traffic and robustness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -241,17 +254,22 @@ Abort and reset
    * - ``abort_no_match``
      - Abort of an unknown tag sets ``ABORT_NO_MATCH``
    * - ``abort_at_decision``
-     - Abort written from one cycle before to two cycles after the last-half
-       decision, ABORTED or the decision wins with ``ABORT_NO_MATCH``
+     - Abort written from two cycles before to four cycles after the last-half
+       decision, which falls one cycle after the last write-back. The job
+       completes ABORTED up to the cycle before the decision, and from the
+       decision cycle on it completes OK with ``ABORT_NO_MATCH``.
    * - ``abort_at_decision_same_tag``
-     - The same with a second job of the tag, which completes ABORTED when the
-       decision wins
+     - The same with a second job of the tag, which completes ABORTED from the
+       decision cycle on, with ``ABORT_NO_MATCH`` clear throughout
    * - ``abort_at_last_write``
      - Abort reaching the controller in the cycle of a half's last
        write-back, reported with that half completed
    * - ``abort_at_input_error``
-     - Abort around the cycle in which the loader fails its job, ABORTED or
-       INPUT_ERROR with ``ABORT_NO_MATCH``
+     - Abort around the cycle in which the loader fails its job. Up to the
+       cycle that takes the later job's ``sop`` beat the job completes
+       ABORTED. After it the job completes ABORTED, or INPUT_ERROR with
+       ``ABORT_NO_MATCH``, and once the input error has won it wins for every
+       later abort.
    * - ``abort_at_sop_cut``
      - Abort written from three cycles before to three cycles after the
        ``sop`` beat that cuts a loading packet, with and without a later job
@@ -259,6 +277,11 @@ Abort and reset
        beat. From the next cycle on it completes INPUT_ERROR, and the abort
        sets ``ABORT_NO_MATCH`` or aborts the later job, whose stale packet is
        dropped with ``UNKNOWN_PACKET``. The new packet loads its job.
+   * - ``abort_closed_job``
+     - Aborts of a rejected job and second aborts of an aborted job, while
+       their completions wait behind an older job. Each sets
+       ``ABORT_NO_MATCH``, or takes a later open job of the tag, and the
+       completions and job counters are unchanged.
    * - ``acq_abort_flush``
      - Aborts in every cycle of half 2 and around the end of half 3 of a job
        whose lanes hold two full windows and a last window of one to three
@@ -434,6 +457,13 @@ CI and are marked (long).
        data without a valid CRC. The CRC result of every OK job equals a
        serial CRC of its output bits, also after an interleaved last half.
        A CRC pass on the first half stops the job.
+   * - CRC with any 24-bit polynomial
+     - CRC, Early stop and iteration count (microarchitecture), Registers
+       (interface)
+     - ``stop_crc_custom_poly``
+     - With random polynomials on random data, the CRC stop half and the CRC
+       result match the model, blocks decoded exactly pass or fail as they
+       were built, also after an interleaved last half.
    * - Agreement stop
      - Early stop and iteration count (microarchitecture)
      - ``stop_agree``, ``inv_one_iteration``, ``pair_long_short``
@@ -468,6 +498,22 @@ CI and are marked (long).
        the ``sop`` beat that cuts a loading packet gives ABORTED up to the
        cycle of the beat and INPUT_ERROR after it. Later jobs decode exactly,
        also after an abort in any cycle of a half.
+   * - Abort of a closed job
+     - Abort (interface)
+     - ``abort_closed_job``
+     - A rejected job and an aborted job are not matched while their
+       completions wait behind an older job. The abort sets
+       ``ABORT_NO_MATCH`` or takes the next open job of the tag, and every job
+       completes with the status of its descriptor or of its first abort.
+   * - Abort against the last-half decision and an input error
+     - Abort, Where requests meet (interface), Half and job switch
+       (microarchitecture)
+     - ``abort_at_decision``, ``abort_at_decision_same_tag``,
+       ``abort_at_input_error``, ``abort_at_sop_cut``
+     - The decision wins from its own cycle on, one cycle after the last
+       write-back, and the abort then takes the next job of the tag or sets
+       ``ABORT_NO_MATCH``. An abort up to the cycle that takes the ``sop``
+       beat of a later job's packet aborts the skipped job.
    * - Tags and tag reservation
      - Job flow, Descriptor validation, Where requests meet (interface)
      - ``tag_reuse_after_abort``, ``tag_reuse_two_aborts``, ``tag_duplicate``,
@@ -484,6 +530,14 @@ CI and are marked (long).
        registers, ignored address bits 1:0, every ``pslverr`` case with no
        effect on ``STATUS``, ``LEVEL`` or the statistics, write-one-to-clear,
        and ``apb_pready`` high in every cycle outside reset.
+   * - Read-only registers
+     - Registers (interface)
+     - ``reg_readonly_writes``, ``reg_pslverr``
+     - A write to a read-only register returns ``pslverr`` and leaves ``ID``,
+       ``CONFIG``, ``STATUS``, ``LEVEL``, the enables, the staging registers,
+       a waiting completion and every statistics counter as they were, with
+       the counters at the testbench count and ``STAT_CYCLES`` advancing with
+       the clock.
    * - Interrupt
      - Registers (interface)
      - ``reg_irq``, ``mixed_random`` with ``+poll=irq`` (long)
@@ -499,6 +553,13 @@ CI and are marked (long).
        waits in its slot, ``STAT_CLEAR``,
        ``STAT_CYCLES`` against the elapsed cycles, and ``STAT_SISO_BUSY``
        within the testbench bounds.
+   * - ``STAT_CLEAR`` against a counted completion
+     - Registers, Where requests meet (interface)
+     - ``stat_clear_at_completion``
+     - A clear up to three cycles before the first read that shows the count
+       leaves the completion counted, and a clear from one cycle before that
+       read on leaves every counter at zero. ``STAT_CRC_PASS`` agrees with
+       ``STAT_JOBS_OK`` in every trial.
    * - Reset
      - Reset (interface)
      - ``reset_mid_traffic``, ``reset_clears_state``, ``reset_first_cycle``,
@@ -530,6 +591,15 @@ Some behaviour has no top-level test that checks it:
   cycle of a last-half decision, of an input error or of the cut of a packet
   by a ``sop`` beat (``abort_at_decision``, ``abort_at_input_error``,
   ``abort_at_sop_cut``).
+- The interface specification gives the cycle of an input error only for
+  the cut of a packet by a ``sop`` beat. For a packet of a later job it says
+  that the skipped jobs fail "while the beat is held", with no cycle, so
+  ``abort_at_input_error`` pins the outcome only up to the cycle that takes
+  the beat.
+- The cycle whose state an APB read returns is not specified, so
+  ``stat_clear_at_completion`` knows the cycle of the count only to within
+  two cycles and does not pin a clear two cycles before the first read that
+  shows it.
 - The own-input invariant is checked at the top level in half 0 only, where
   the a priori sum does not saturate.
 - The fixed-point loss against floating-point Max-Log-MAP is measured on the

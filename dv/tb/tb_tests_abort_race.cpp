@@ -110,19 +110,38 @@ bool abort_no_match(Env& env) {
 
 // ABORT AT THE LAST-HALF DECISION
 
-// The access phase of the abort write sweeps from the cycle of the last write-back of the final
-// half to two cycles after the decision. The job's tag is its own, so the job either completes
-// ABORTED, or its decision wins and the abort, finding no other job, sets ABORT_NO_MATCH.
+namespace {
+
+// The controller decides a half in the cycle after its last write-back, when the memory reports
+// the half done with its agreement flag. A decision in the cycle of the abort write wins, so the
+// abort takes the job only when its access cycle is at or before the last write-back. A half that
+// the abort cut short keeps the offset -1000 of an abort before its last write-back.
+constexpr long kDecisionLag = 1;
+
+long decision_offset(const TimedAbort& abort) {
+  const long offset = abort.offset();
+  return offset == -1000 ? offset : offset - kDecisionLag;
+}
+
+std::string decision_text(long offset) {
+  if (offset == -1000) return "before the last write-back";
+  return std::to_string(offset) + " cycles after the decision";
+}
+
+}  // namespace
+
+// The access phase of the abort write sweeps from the cycle before the last write-back of the
+// final half to four cycles after the decision. The job's tag is its own, so before the decision
+// the job completes ABORTED, and from the decision cycle on it completes OK and the abort, finding
+// no other job, sets ABORT_NO_MATCH.
 HTD_TEST(abort_at_decision, 200000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
   env.set_polling(false);
-  int aborted = 0;
-  int decided = 0;
-  std::vector<std::string> faults;
-  for (int delay = 0; delay < 4; ++delay) {
+  std::set<long> offsets;
+  for (int delay = 0; delay < 7; ++delay) {
     JobPtr job = short_job(env, 100 + delay);
-    TimedAbort abort = timed_abort(job, 3, delay);
+    TimedAbort abort = timed_abort(job, 4, delay);
     abort.install(env);
     const size_t packets = env.hard_packets().size();
     env.submit(job);
@@ -130,76 +149,74 @@ HTD_TEST(abort_at_decision, 200000) {
     env.set_hook(nullptr);
     wait_completions(env, 1, "the completion of tag " + std::to_string(job->desc.tag));
 
+    const long offset = decision_offset(abort);
+    offsets.insert(offset);
+    const bool decision_wins = offset >= 0;
     const bool sent = env.hard_packets().size() > packets;
     const bool no_match = abort_no_match(env);
-    job->expect_status = sent ? JOB_OK : JOB_ABORTED;
+    job->expect_status = decision_wins ? JOB_OK : JOB_ABORTED;
     env.pop_completion();
     env.apb_write_expect(REG_STATUS, STATUS_ABORT_NO_MATCH, false);
-    decided += int(sent);
-    aborted += int(!sent);
     const std::string where = "tag " + std::to_string(job->desc.tag) + ", abort access " +
-                              std::to_string(abort.offset()) +
-                              " cycles after the last write-back: ";
-    env.note(where + (sent ? "decoded and sent" : "ABORTED") + ", ABORT_NO_MATCH " +
-             (no_match ? "set" : "clear"));
-    if (sent && !no_match) {
-      faults.push_back(where + "completion OK with its hard bits sent, ABORT_NO_MATCH clear");
+                              decision_text(offset) + ": ";
+    const std::string outcome = std::string(sent ? "decoded and sent" : "not sent") +
+                                ", ABORT_NO_MATCH " + (no_match ? "set" : "clear");
+    env.note(where + outcome);
+    if (sent != decision_wins || no_match != decision_wins) {
+      env.error(where + outcome + ", expected " +
+                (decision_wins ? "OK with ABORT_NO_MATCH" : "ABORTED without ABORT_NO_MATCH"));
     }
-    if (!sent && no_match) faults.push_back(where + "completion ABORTED, ABORT_NO_MATCH set");
   }
   env.set_polling(true);
   env.finish();
-  env.check(aborted > 0 && decided > 0, "the sweep did not cross the decision");
-  for (const auto& line : faults) env.error("abort neither acted nor reported, " + line);
+  for (long offset : {-2L, -1L, 0L, 1L}) {
+    env.check(offsets.count(offset) != 0,
+              "no abort landed " + std::to_string(offset) + " cycles after the decision");
+  }
 }
 
-// Two jobs share a tag. The abort meets the first at its decision, so when the decision wins the
-// abort acts on the second, and exactly one of the two completes ABORTED whatever the cycle.
+// Two jobs share a tag. The abort meets the first at its decision, so before the decision cycle
+// it aborts the first, and from that cycle on the decision wins and the abort takes the second.
+// ABORT_NO_MATCH stays clear throughout.
 HTD_TEST(abort_at_decision_same_tag, 200000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
   env.set_polling(false);
-  int first_aborted = 0;
-  int second_aborted = 0;
-  std::vector<std::string> faults;
-  for (int delay = 0; delay < 4; ++delay) {
+  std::set<long> offsets;
+  for (int delay = 0; delay < 7; ++delay) {
     const int tag = 120 + delay;
     JobPtr first = short_job(env, tag);
     JobPtr second = short_job(env, tag);
-    TimedAbort abort = timed_abort(first, 3, delay);
+    TimedAbort abort = timed_abort(first, 4, delay);
     abort.install(env);
-    const size_t packets = env.hard_packets().size();
     env.submit(first);
     env.submit(second);
     env.run_until([&] { return abort.done; }, 20000, "the abort write");
     env.set_hook(nullptr);
     wait_completions(env, 2, "the completions of tag " + std::to_string(tag));
 
-    // packets carry the same tag, so the second job's decode tells the two apart
-    const int sent = int(env.hard_packets().size() - packets);
-    const bool second_ok = second->decode_started && second->halves_done == second->model.halves;
-    const bool first_ok = sent - int(second_ok) == 1;
+    const long offset = decision_offset(abort);
+    offsets.insert(offset);
+    const bool decision_wins = offset >= 0;
     const bool no_match = abort_no_match(env);
-    first->expect_status = first_ok ? JOB_OK : JOB_ABORTED;
-    second->expect_status = second_ok ? JOB_OK : JOB_ABORTED;
+    first->expect_status = decision_wins ? JOB_OK : JOB_ABORTED;
+    second->expect_status = decision_wins ? JOB_ABORTED : JOB_OK;
     env.pop_completion();
     env.pop_completion();
     env.apb_write_expect(REG_STATUS, STATUS_ABORT_NO_MATCH, false);
-    first_aborted += int(!first_ok);
-    second_aborted += int(!second_ok);
-    const std::string outcome = std::string("first ") + (first_ok ? "OK" : "ABORTED") +
-                                ", second " + (second_ok ? "OK" : "ABORTED") +
-                                ", ABORT_NO_MATCH " + (no_match ? "set" : "clear");
     const std::string where = "tag " + std::to_string(tag) + ", abort access " +
-                              std::to_string(abort.offset()) +
-                              " cycles after the first job's last write-back: ";
-    env.note(where + outcome);
-    if (first_ok == second_ok || no_match) faults.push_back(where + outcome);
+                              decision_text(offset) + " of the first job: ";
+    env.note(where + "first " + status_name(first->completion.status) + ", second " +
+             status_name(second->completion.status) + ", ABORT_NO_MATCH " +
+             (no_match ? "set" : "clear"));
+    if (no_match) env.error(where + "ABORT_NO_MATCH set although the second job was open");
   }
   env.set_polling(true);
   env.finish();
-  env.check(first_aborted > 0 && second_aborted > 0, "the sweep did not cross the decision");
-  for (const auto& line : faults) env.error("one abort, not exactly one job aborted, " + line);
+  for (long offset : {-2L, -1L, 0L, 1L}) {
+    env.check(offsets.count(offset) != 0,
+              "no abort landed " + std::to_string(offset) + " cycles after the decision");
+  }
 }
 
 // ABORT AT THE LAST WRITE-BACK OF A HALF
@@ -240,15 +257,21 @@ HTD_TEST(abort_at_last_write, 200000) {
 // ABORT AT AN INPUT ERROR
 
 // The packet of a later job fails the queued job before it with INPUT_ERROR, while an abort of
-// that queued job is written around the same cycle. The queued job then completes ABORTED, or it
-// completes INPUT_ERROR and the abort, finding no other job, sets ABORT_NO_MATCH.
+// that queued job is written around the same cycle. The input error happens when the sop beat is
+// placed, and a beat is placed from the input buffer after it was taken, so an abort whose access
+// cycle is at or before the cycle that takes the sop beat aborts the queued job. The specification
+// does not give the cycle of the placement, so later aborts may meet either outcome. There the
+// test checks that the job completes INPUT_ERROR exactly when ABORT_NO_MATCH is set, and that once
+// the input error has won it wins for every later abort.
 HTD_TEST(abort_at_input_error, 200000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
   env.set_polling(false);
+  env.set_input_gaps(0.0);
   int aborted = 0;
   int failed = 0;
-  std::vector<std::string> faults;
+  bool error_won = false;
+  std::set<long> early_offsets;
   for (int lag = -3; lag <= 2; ++lag) {
     const int tag = 170 + 2 * lag;
     JobPtr skipped = short_job(env, tag);
@@ -262,6 +285,11 @@ HTD_TEST(abort_at_input_error, 200000) {
     // the abort is queued lag cycles after the later packet, or before it for a negative lag
     bool done = false;
     uint64_t abort_cycle = 0;
+    uint64_t sop_cycle = 0;
+    const uint64_t beats_before = env.beats_accepted();
+    env.set_hook([&] {
+      if (sop_cycle == 0 && env.beats_accepted() > beats_before) sop_cycle = env.cycle();
+    });
     auto post_abort = [&] {
       env.apb_post(true, REG_ABORT, uint32_t(tag), 0xF, [&](const Env::ApbResult& r) {
         done = true;
@@ -274,31 +302,143 @@ HTD_TEST(abort_at_input_error, 200000) {
     env.run(lag > 0 ? lag : 0);
     if (lag >= 0) post_abort();
     env.run_until([&] { return done && later->packet_done; }, 20000, "the abort and the packet");
+    env.set_hook(nullptr);
     wait_completions(env, 2, "the completions of tags " + std::to_string(tag) + " and " +
                                  std::to_string(tag + 1));
 
     // the completion is not read yet, so the statistics tell its status
     const bool was_aborted = env.apb_read_expect(REG_STAT_JOBS_ABORTED) != aborted_before;
     const bool no_match = abort_no_match(env);
-    skipped->expect_status = was_aborted ? JOB_ABORTED : JOB_INPUT_ERROR;
+    const long offset = long(abort_cycle) - long(sop_cycle);
+    const bool pinned = offset <= 0;
+    if (pinned) early_offsets.insert(offset);
+    skipped->expect_status = pinned || was_aborted ? JOB_ABORTED : JOB_INPUT_ERROR;
     env.pop_completion();
     env.pop_completion();
     env.apb_write_expect(REG_STATUS, STATUS_ABORT_NO_MATCH, false);
     aborted += int(was_aborted);
     failed += int(!was_aborted);
-    const std::string where = "tag " + std::to_string(tag) + ", abort queued " +
-                              std::to_string(lag) +
-                              " cycles after the later packet, written in cycle " +
-                              std::to_string(abort_cycle) + ": ";
+    const std::string where = "tag " + std::to_string(tag) + ", abort access " +
+                              std::to_string(offset) + " cycles after the sop beat was taken: ";
     const std::string outcome = std::string(was_aborted ? "ABORTED" : "INPUT_ERROR") +
                                 ", ABORT_NO_MATCH " + (no_match ? "set" : "clear");
     env.note(where + outcome);
-    if (was_aborted == no_match) faults.push_back(where + outcome);
+    if (pinned && (!was_aborted || no_match)) {
+      env.error(where + outcome + ", expected ABORTED without ABORT_NO_MATCH");
+    }
+    if (was_aborted == no_match) env.error("abort neither acted nor reported, " + where + outcome);
+    if (error_won && was_aborted) {
+      env.error(where + outcome + ", but an earlier abort already lost to the input error");
+    }
+    error_won = error_won || !was_aborted;
   }
   env.set_polling(true);
   env.finish();
+  env.check(early_offsets.count(0) != 0, "no abort landed in the cycle that took the sop beat");
   env.check(aborted > 0 && failed > 0, "the sweep did not cross the input error");
-  for (const auto& line : faults) env.error("abort neither acted nor reported, " + line);
+}
+
+// ABORT OF A CLOSED JOB
+
+namespace {
+
+void expect_no_match(Env& env, bool expected, const std::string& what) {
+  env.run(8);
+  const bool seen = abort_no_match(env);
+  if (seen != expected) {
+    env.error(what + ": ABORT_NO_MATCH " + (seen ? "set" : "clear") + ", expected " +
+              (expected ? "set" : "clear"));
+  }
+  if (seen) env.apb_write_expect(REG_STATUS, STATUS_ABORT_NO_MATCH, false);
+}
+
+}  // namespace
+
+// A job waits for its packet at the head of the ring, so every later completion waits behind it.
+// Behind it, an abort must skip a rejected job and a job that an earlier abort already took, and
+// set ABORT_NO_MATCH when no other open job has the tag, or take the open job of the tag when one
+// follows. Nothing enters the FIFO until the head job's packet is sent, and then every job
+// completes in order with the status of its own abort or descriptor.
+HTD_TEST(abort_closed_job, 300000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+  std::vector<JobPtr> jobs;
+  auto open_job = [&](int tag) {
+    Descriptor desc = make_desc(env, 40, tag);
+    desc.iter_m1 = 0;
+    JobPtr job = awgn_job(env, desc, 2.0);
+    env.push(job);
+    jobs.push_back(job);
+    return job;
+  };
+  auto rejected_job = [&](int tag) {
+    Descriptor desc = make_desc(env, 40, tag);
+    desc.k = 41;
+    JobPtr job = env.make_rejected(desc);
+    env.push(job);
+    jobs.push_back(job);
+    return job;
+  };
+
+  JobPtr head = open_job(1);
+  expect_no_match(env, false, "after the pushes");
+
+  // rejected, alone with its tag
+  rejected_job(10);
+  env.abort(10);
+  expect_no_match(env, true, "abort of a rejected job");
+
+  // rejected, followed by an open job of the tag
+  rejected_job(11);
+  expect_abort(open_job(11), false);
+  env.abort(11);
+  expect_no_match(env, false, "abort of a rejected job with an open one behind it");
+
+  // aborted, aborted again
+  expect_abort(open_job(12), false);
+  env.abort(12);
+  expect_no_match(env, false, "first abort of tag 12");
+  env.abort(12);
+  expect_no_match(env, true, "second abort of tag 12");
+
+  // aborted, then again with an open job of the tag
+  expect_abort(open_job(13), false);
+  expect_abort(open_job(13), false);
+  env.abort(13);
+  expect_no_match(env, false, "first abort of tag 13");
+  env.abort(13);
+  expect_no_match(env, false, "second abort of tag 13, a second job open");
+  env.abort(13);
+  expect_no_match(env, true, "third abort of tag 13");
+
+  // every completion still waits behind the head job
+  env.run(200);
+  const uint32_t level = env.apb_read_expect(REG_LEVEL);
+  const uint32_t level_expected = uint32_t(jobs.size());
+  if (level != level_expected) {
+    env.error("LEVEL " + hex(level) + " behind the head job, expected " + hex(level_expected));
+  }
+  for (uint32_t address : {uint32_t(REG_STAT_JOBS_REJECTED), uint32_t(REG_STAT_JOBS_ABORTED)}) {
+    const uint32_t value = env.apb_read_expect(address);
+    if (value != 0) env.error("statistics " + hex(address) + " reads " + hex(value) + " too early");
+  }
+
+  env.send_packet(head);
+  env.set_polling(true);
+  env.finish();
+  expect_no_match(env, false, "after the completions");
+  int count[4] = {0, 0, 0, 0};
+  for (const auto& job : jobs) ++count[job->expect_status];
+  const uint32_t addresses[4] = {REG_STAT_JOBS_OK, REG_STAT_JOBS_REJECTED, REG_STAT_JOBS_INPUT_ERROR,
+                                 REG_STAT_JOBS_ABORTED};
+  for (int status = 0; status < 4; ++status) {
+    const uint32_t value = env.apb_read_expect(addresses[status]);
+    if (value != uint32_t(count[status])) {
+      env.error(std::string("statistics for ") + status_name(status) + " read " +
+                std::to_string(value) + ", expected " + std::to_string(count[status]));
+    }
+  }
 }
 
 // ABORT AT A SOP CUT

@@ -783,6 +783,99 @@ HTD_TEST(stop_crc_fail, 400000) {
   stop_run(env, true, true, {0.3, 1.5}, false, 1);
 }
 
+// Random 24-bit polynomials other than CRC24A and CRC24B, on random data. Each polynomial gets
+// blocks built to pass it with the CRC stop on, blocks that fail it, blocks that pass it and end
+// at the limit on an interleaved half, and blocks built for the next polynomial. The common checks
+// compare the half count, stop reason and CRC result of every completion with the model, and the
+// CRC result with a serial CRC of the output bits.
+HTD_TEST(stop_crc_custom_poly, 600000) {
+  begin(env);
+  std::vector<uint32_t> polys;
+  while (polys.size() < 4) {
+    const uint32_t poly = uint32_t(env.rng()()) & 0xFFFFFF;
+    if (poly == htd_model::CRC24A_POLY || poly == htd_model::CRC24B_POLY || poly < 2) continue;
+    polys.push_back(poly);
+  }
+  struct Entry {
+    JobPtr job;
+    bool data_passes = false;
+  };
+  std::vector<Entry> entries;
+  int tag = 0;
+  for (size_t i = 0; i < polys.size(); ++i) {
+    const uint32_t poly = polys[i];
+    const uint32_t other = polys[(i + 1) % polys.size()];
+    for (int k : {1024, 4096}) {
+      // passing data, CRC stop
+      Descriptor desc = make_desc(env, k, tag++);
+      desc.crc_poly = poly;
+      desc.iter_m1 = 5;
+      desc.stop_crc = true;
+      entries.push_back({awgn_job(env, desc, 1.0), true});
+
+      // failing data, CRC stop enabled
+      desc = make_desc(env, k, tag++);
+      desc.crc_poly = poly;
+      desc.iter_m1 = 2;
+      desc.stop_crc = true;
+      JobOptions random_data;
+      random_data.ebn0_db = 1.5;
+      random_data.crc_data = false;
+      JobPtr failing = env.make_job(desc, random_data);
+      while (htd_model::crc_ok(failing->bits, poly)) failing = env.make_job(desc, random_data);
+      entries.push_back({failing, false});
+
+      // passing data at the limit, ending on an interleaved half
+      desc = make_desc(env, k, tag++);
+      desc.crc_poly = poly;
+      desc.iter_m1 = 1;
+      entries.push_back({awgn_job(env, desc, 3.0), true});
+
+      // data built for the next polynomial
+      desc = make_desc(env, k, tag++);
+      desc.crc_poly = other;
+      desc.stop_crc = true;
+      desc.iter_m1 = 2;
+      JobPtr crossed = awgn_job(env, desc, 1.5);
+      crossed->desc.crc_poly = poly;
+      env.run_model(*crossed);
+      entries.push_back({crossed, htd_model::crc_ok(crossed->bits, poly)});
+    }
+  }
+  std::vector<JobPtr> jobs;
+  for (const Entry& entry : entries) jobs.push_back(entry.job);
+  submit_stream(env, jobs);
+  env.finish();
+
+  // every case must have been reached, with the model's result
+  int crc_stops = 0, passes_at_limit = 0, fails = 0;
+  for (const Entry& entry : entries) {
+    const JobData& job = *entry.job;
+    const Completion& c = job.completion;
+    const std::string who = "K " + std::to_string(job.desc.k) + " polynomial " +
+                            hex(job.desc.crc_poly) + ": " + c.str();
+    env.check(c.status == JOB_OK && c.halves == job.model.halves &&
+                  c.stop == job.model.stop_reason && c.crc_pass == job.model.crc_pass,
+              who + ", model halves=" + std::to_string(job.model.halves) +
+                  " stop=" + std::to_string(job.model.stop_reason) +
+                  " crc_pass=" + std::to_string(job.model.crc_pass));
+    const bool decoded = job.output_bits == job.bits;
+    if (decoded) {
+      env.check(c.crc_pass == entry.data_passes,
+                who + ", decoded exactly, data " + (entry.data_passes ? "passes" : "fails"));
+    }
+    if (c.stop == htd_model::STOP_CRC) ++crc_stops;
+    if (c.stop == htd_model::STOP_LIMIT && c.crc_pass && c.halves % 2 == 0) ++passes_at_limit;
+    if (decoded && !entry.data_passes && !c.crc_pass) ++fails;
+  }
+  env.note("CRC stops " + std::to_string(crc_stops) + ", passes at the limit on an interleaved half " +
+           std::to_string(passes_at_limit) + ", exact blocks failing their polynomial " +
+           std::to_string(fails));
+  env.check(crc_stops >= 4, "fewer than four CRC stops");
+  env.check(passes_at_limit >= 2, "fewer than two passes on an interleaved last half");
+  env.check(fails >= 4, "fewer than four exact blocks that fail their polynomial");
+}
+
 HTD_TEST(stop_no_bubble, 400000) {
   begin(env);
   env.set_output_ready(1.0);

@@ -1,3 +1,5 @@
+#include <set>
+
 #include "tb_tests.h"
 
 namespace tb {
@@ -132,6 +134,253 @@ HTD_TEST(reg_pslverr, 100000) {
   expect_read(env, REG_STAT_JOBS_REJECTED, ~0u, 1, "STAT_JOBS_REJECTED after partial clear");
   env.apb_write_expect(REG_STAT_CLEAR, 1, false);
   expect_read(env, REG_STAT_JOBS_REJECTED, ~0u, 0, "STAT_JOBS_REJECTED after clear");
+}
+
+// Every register is read before and after each write to a read-only register. The statistics
+// are made non-zero by decoded, rejected, aborted and failed jobs first, and the sticky bits,
+// enables, staging registers, a waiting completion and a queued job give the rest of the state
+// that such a write must leave alone.
+HTD_TEST(reg_readonly_writes, 300000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+
+  // jobs of every status
+  std::vector<JobPtr> jobs;
+  int tag = 0;
+  for (int k : {1024, 2048}) {
+    Descriptor desc = make_desc(env, k, tag++);
+    desc.iter_m1 = 2;
+    desc.stop_crc = true;
+    jobs.push_back(awgn_job(env, desc, 1.5));
+  }
+  Descriptor bad;
+  bad.k = 39;
+  bad.tag = tag++;
+  jobs.push_back(env.make_rejected(bad));
+  submit_stream(env, jobs);
+  JobPtr aborted = awgn_job(env, make_desc(env, 40, tag++), 1.0);
+  env.push(aborted);
+  expect_abort(aborted, false);
+  env.abort(aborted->desc.tag);
+  JobPtr broken = awgn_job(env, make_desc(env, 40, tag++), 1.0);
+  expect_input_error(broken);
+  env.push(broken);
+  LlrPacket packet = env.build_packet(*broken, true);
+  packet.resize(2);
+  packet.back().last = true;
+  env.send_beats(packet);
+  env.finish();
+  env.check(env.stat_jobs[JOB_OK] > 0 && env.stat_crc_pass > 0 && env.stat_halves > 0,
+            "the decoded jobs left a statistics counter at zero");
+
+  // state beside the counters
+  env.set_polling(false);
+  bad.tag = 200;
+  JobPtr waiting = env.make_rejected(bad);
+  env.push(waiting);
+  Descriptor desc = make_desc(env, 40, 201);
+  desc.iter_m1 = 0;
+  JobPtr queued = awgn_job(env, desc, 2.0);
+  env.push(queued);
+  stray_beat(env);
+  env.apb_write_expect(REG_ABORT, 250, false);
+  const uint32_t irq_enable = STATUS_UNKNOWN_PACKET | STATUS_ABORT_NO_MATCH;
+  const uint32_t desc_k = uint32_t(env.rng()()) & 0x1FFF;
+  const uint32_t desc_f = uint32_t(env.rng()()) & 0x1FFF1FFF;
+  const uint32_t desc_crc = uint32_t(env.rng()()) & 0xFFFFFF;
+  env.apb_write_expect(REG_IRQ_ENABLE, irq_enable, false);
+  env.apb_write_expect(REG_DESC_K, desc_k, false);
+  env.apb_write_expect(REG_DESC_F, desc_f, false);
+  env.apb_write_expect(REG_DESC_CRC, desc_crc, false);
+  env.run(16);
+
+  // expected values
+  struct Expected {
+    uint32_t address;
+    uint32_t mask;
+    uint32_t value;
+  };
+  const std::vector<Expected> expected = {
+      {REG_ID, ~0u, kIdValue},
+      {REG_CONFIG, 0x1F0FFF1F,
+       uint32_t(kNumSiso) | (uint32_t(kWindowLen) << 8) | (uint32_t(kLlrWidth) << 16) |
+           (uint32_t(kSlots) << 24)},
+      {REG_STATUS, ~0u, STATUS_UNKNOWN_PACKET | STATUS_ABORT_NO_MATCH | STATUS_COMP_AVAILABLE},
+      {REG_IRQ_ENABLE, 0x10F, irq_enable},
+      {REG_DESC_K, 0x1FFF, desc_k},
+      {REG_DESC_F, 0x1FFF1FFF, desc_f},
+      {REG_DESC_CRC, 0xFFFFFF, desc_crc},
+      {REG_LEVEL, ~0u, 1u | (1u << 8)},
+      {REG_STAT_JOBS_OK, ~0u, env.stat_jobs[JOB_OK]},
+      {REG_STAT_JOBS_REJECTED, ~0u, env.stat_jobs[JOB_REJECTED] + 1},
+      {REG_STAT_JOBS_ABORTED, ~0u, env.stat_jobs[JOB_ABORTED]},
+      {REG_STAT_JOBS_INPUT_ERROR, ~0u, env.stat_jobs[JOB_INPUT_ERROR]},
+      {REG_STAT_CRC_PASS, ~0u, env.stat_crc_pass},
+      {REG_STAT_HALVES, ~0u, env.stat_halves},
+  };
+
+  // STAT_SISO_BUSY holds still while nothing decodes, and STAT_CYCLES keeps its offset to the
+  // cycle count
+  const Env::ApbResult busy = env.apb_read(REG_STAT_SISO_BUSY);
+  const Env::ApbResult cycles = env.apb_read(REG_STAT_CYCLES);
+  env.check(busy.data > 0, "STAT_SISO_BUSY reads zero after decoded jobs");
+  const int64_t cycles_offset = int64_t(cycles.data) - int64_t(cycles.cycle);
+
+  std::vector<uint32_t> before;
+  auto snapshot = [&](const std::string& when) {
+    std::vector<uint32_t> values;
+    for (const Expected& entry : expected) {
+      const uint32_t value = env.apb_read_expect(entry.address);
+      if ((value & entry.mask) != (entry.value & entry.mask)) {
+        env.error("register " + hex(entry.address) + " reads " + hex(value) + " " + when +
+                  ", expected " + hex(entry.value & entry.mask));
+      }
+      values.push_back(value);
+    }
+    const Env::ApbResult busy_now = env.apb_read(REG_STAT_SISO_BUSY);
+    if (busy_now.data != busy.data) {
+      env.error("STAT_SISO_BUSY reads " + std::to_string(busy_now.data) + " " + when +
+                ", expected " + std::to_string(busy.data));
+    }
+    const Env::ApbResult cycles_now = env.apb_read(REG_STAT_CYCLES);
+    const int64_t offset = int64_t(cycles_now.data) - int64_t(cycles_now.cycle);
+    if (offset != cycles_offset) {
+      env.error("STAT_CYCLES reads " + std::to_string(cycles_now.data) + " " + when +
+                ", expected " + std::to_string(int64_t(cycles_now.cycle) + cycles_offset));
+    }
+    return values;
+  };
+
+  before = snapshot("before the writes");
+  for (uint32_t data : {0xFFFFFFFFu, 0x00000000u}) {
+    for (uint32_t address : kReadOnly) {
+      env.apb_write_expect(address, data, true);
+      env.run(2);
+      const std::vector<uint32_t> after =
+          snapshot("after writing " + hex(data) + " to " + hex(address));
+      for (size_t i = 0; i < after.size(); ++i) {
+        if (after[i] != before[i]) {
+          env.error("register " + hex(expected[i].address) + " changed from " + hex(before[i]) +
+                    " to " + hex(after[i]) + " on a write of " + hex(data) + " to " + hex(address));
+        }
+      }
+    }
+  }
+
+  // the waiting completion and the queued job are intact
+  env.apb_write_expect(REG_STATUS, STATUS_UNKNOWN_PACKET | STATUS_ABORT_NO_MATCH, false);
+  env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
+  env.send_packet(queued);
+  env.set_polling(true);
+  env.finish();
+}
+
+// A STAT_CLEAR write sweeps across the cycle in which a decoded job's completion enters the FIFO.
+// Every trial starts from reset with the same job, so the entry falls at the same distance from
+// the push. Trials that read STAT_JOBS_OK back to back in three phases find the first read that
+// shows the completion counted, in access cycle R. A read returns the counter as it was at the
+// end of cycle R - 1 or, where the read data are registered in the setup phase, of cycle R - 2.
+// The count was therefore made in cycle R - 1 or R - 2, and a clear in the same cycle leaves it
+// uncounted. A clear up to cycle R - 3 must leave the job counted, and a clear from cycle R - 1 on
+// must leave every counter at zero. A clear in cycle R - 2 is not pinned, because the
+// specification does not give the read timing.
+HTD_TEST(stat_clear_at_completion, 600000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+  env.set_input_gaps(0.0);
+  env.set_output_ready(1.0);
+  Descriptor desc = make_desc(env, 40, 30);
+  desc.iter_m1 = 0;
+  const JobPtr base = awgn_job(env, desc, 3.0);
+  if (!base->model.crc_pass) throw TestFailure("the template job fails its CRC in the model");
+
+  // one trial from reset, returning the push access cycle
+  JobPtr job;
+  auto start_trial = [&] {
+    env.reset();
+    job = env.make_job_custom(desc, base->bits, base->sys, base->par1, base->par2, base->tail);
+    env.push(job);
+    const uint64_t push_cycle = env.cycle();
+    env.send_packet(job);
+    return push_cycle;
+  };
+  auto wait_completion = [&] {
+    for (int i = 0; i < 2000; ++i) {
+      if ((env.apb_read_expect(REG_LEVEL) >> 8) & 0x1F) return;
+      env.run(8);
+    }
+    throw TestFailure("time-out waiting for the completion");
+  };
+
+  // first read that shows the count, relative to the push
+  long first_counted = -1;
+  std::vector<long> phase_first;
+  for (int phase = 0; phase < 3; ++phase) {
+    const uint64_t push_cycle = start_trial();
+    env.run(phase);
+    long first = -1;
+    for (int i = 0; i < 4000 && first < 0; ++i) {
+      const Env::ApbResult r = env.apb_read(REG_STAT_JOBS_OK);
+      if (r.data != 0) first = long(r.cycle - push_cycle);
+    }
+    if (first < 0) throw TestFailure("STAT_JOBS_OK never counted the completion");
+    phase_first.push_back(first);
+    if (first_counted < 0 || first < first_counted) first_counted = first;
+    env.pop_completion();
+  }
+  for (long first : phase_first) {
+    if (first > first_counted + 2) {
+      env.error("reads in three phases saw the count at " + std::to_string(phase_first[0]) +
+                ", " + std::to_string(phase_first[1]) + " and " +
+                std::to_string(phase_first[2]) + " cycles after the push");
+    }
+  }
+  env.note("STAT_JOBS_OK first reads 1 in access cycle R = push + " + std::to_string(first_counted));
+
+  // clear in access cycles R - 5 to R + 1
+  std::set<long> offsets;
+  for (long offset = -5; offset <= 1; ++offset) {
+    const uint64_t push_cycle = start_trial();
+    const uint64_t target = push_cycle + uint64_t(first_counted + offset);
+    bool posted = false;
+    uint64_t clear_cycle = 0;
+    env.set_hook([&] {
+      if (posted || env.cycle() + 3 != target) return;
+      posted = true;
+      env.apb_post(true, REG_STAT_CLEAR, 1, 0xF, [&](const Env::ApbResult& r) {
+        clear_cycle = r.cycle;
+        if (r.error) env.error("STAT_CLEAR write returned pslverr");
+      });
+    });
+    env.run_until([&] { return clear_cycle != 0; }, 20000, "the STAT_CLEAR write");
+    env.set_hook(nullptr);
+    wait_completion();
+    const long seen_offset = long(clear_cycle) - long(push_cycle) - first_counted;
+    offsets.insert(seen_offset);
+    const uint32_t ok = env.apb_read_expect(REG_STAT_JOBS_OK);
+    const uint32_t crc_pass = env.apb_read_expect(REG_STAT_CRC_PASS);
+    uint32_t others = 0;
+    for (uint32_t address : {uint32_t(REG_STAT_JOBS_REJECTED), uint32_t(REG_STAT_JOBS_ABORTED),
+                             uint32_t(REG_STAT_JOBS_INPUT_ERROR)}) {
+      others |= env.apb_read_expect(address);
+    }
+    const std::string where = "clear in access cycle R " +
+                              (seen_offset < 0 ? std::to_string(seen_offset)
+                                               : "+ " + std::to_string(seen_offset)) +
+                              ": STAT_JOBS_OK " + std::to_string(ok) + ", STAT_CRC_PASS " +
+                              std::to_string(crc_pass);
+    env.note(where);
+    if (ok > 1 || crc_pass != ok || others != 0) env.error(where + ", counters disagree");
+    if (seen_offset <= -3 && ok != 1) env.error(where + ", expected the completion counted");
+    if (seen_offset >= -1 && ok != 0) env.error(where + ", expected the completion not counted");
+    env.pop_completion();
+  }
+  for (long offset = -5; offset <= 1; ++offset) {
+    env.check(offsets.count(offset) != 0,
+              "no clear landed in access cycle R " + std::to_string(offset));
+  }
+  env.finish();
 }
 
 HTD_TEST(reg_level_full, 300000) {
