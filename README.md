@@ -58,12 +58,12 @@ The make variables `NUM_SISO`, `WINDOW_LEN` and `LLR_WIDTH` set them.
 
 ## Build and test
 
-The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
-with SymbiYosys and eqy, z3, Verible, g++ and make. The layout and gate-level
+The build uses Verilator 5.052, slang, Yosys with SymbiYosys and eqy, z3,
+Verible, g++ and make. The layout and gate-level
 targets also use the OpenROAD flow scripts in `$FLOW_HOME` and Icarus Verilog.
 
 ```
-make -j8 lint elab test test-params test-macros formal coverage mutants JOBS=2
+make -j "$(nproc)" lint elab test test-params test-macros formal coverage mutants JOBS=2
 ```
 
 This is what CI runs (`.ci/run`). The targets of the table from `make
@@ -76,7 +76,7 @@ test-long` on run outside CI.
 | `make test` | Reference model self-tests (with the metric bound sweep over every legal K at every (S, W)), unit testbenches (SISO array, QPP AGU and network, CRC, loader, registers, extrinsic memory and output) over several builds, and the top-level test list at the default build |
 | `make test-params` | A subset of the top-level tests at the builds (4, 16, 5) and (8, 64, 8) |
 | `make test-macros` | Decode tests on the macro build's RAM wrappers and behavioural macro models at (4, 32, 6) and (8, 64, 8) |
-| `make formal` | SymbiYosys: bank distinctness and QPP positions of the network at K=64, P=4 (bounded, 34 cycles, with covers of a complete interleaved half after setup and after a mid-half flush), no job lost or duplicated by the job ring (k-induction); z3: the state-metric compare bound for LLR_WIDTH 5 to 8 |
+| `make formal` | SymbiYosys proves bank distinctness and the QPP positions of the network at K=64, P=4 (bounded, 34 cycles, with covers of a complete interleaved half after setup and after a mid-half flush) and that the job ring loses or duplicates no job (k-induction). z3 proves the state-metric compare bound for LLR_WIDTH 5 to 8 |
 | `make coverage` | Line, branch and cover-point coverage of the RTL by the top-level list |
 | `make mutants` | The committed table of 30 deliberate one-line test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its catching test |
 | `make test-long` | The long top-level list (200 blocks of use case 1, 50 blocks per point of use case 2, long random runs) |
@@ -97,8 +97,8 @@ bit-exact C++ model in `dv/model`.
 - `doc/microarchitecture.rst`: units, memories, schedule and numerics
 - `doc/verification.rst`: testbenches, test list, coverage, formal proofs and
   coding performance
-- `doc/design_review.rst`: faults found in the plan and its changes, with
-  their fixes
+- `doc/design_review.rst`: faults found in the planned design and its later
+  changes, with their fixes
 - `include/htd_regs.h`: register header for firmware
 
 ## Measured results
@@ -109,7 +109,7 @@ figure names the make target that measured it.
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Completion spacing, K=6144, 6 iterations, early stop off, 200 blocks back to back | at most 2900 cycles | 2772 cycles (max and mean over 197 spacings) | `make test-long` (`uc1_throughput +blocks=200`) |
-| SISO busy over the same window, counted by the testbench from issues and write-backs | at least 85% | at least 90.0% (491,693 of 546,083 cycles); the design's counter read 508,259 (93.1%), within the testbench's bounds of 491,693 to 524,811 | `make test-long` |
+| SISO busy over the same window, counted by the testbench from issues and write-backs | at least 85% | at least 90.0% (491,693 of 546,083 cycles). The design's counter read 508,259 (93.1%), within the testbench's bounds of 491,693 to 524,811 | `make test-long` |
 | Half period, K=6144, from one half start to the next, within and across jobs | at most 232 cycles (192 plus 40 of overhead) | 231 cycles (gap of 39 cycles after the 192 issue cycles) | `make test-long`, also `make test` on 12 blocks |
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` |
@@ -210,7 +210,7 @@ SISO. All other rows are from the constraints above.
 | `htd_siso_array` without its lanes (5 macros) | 14,244 at synthesis |  |  |  |  |  |  | 6.9 GB when stopped | not finished, earlier constraints and RTL |
 | `htd_ext_mem` without its RAMs | 3,717 | 330.0 | all | 0 | +140.1 / +13.0 | +320.5 / +6.3 | +1261.3 / +16.1 | not recorded | met, earlier constraints |
 | `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | not recorded | met, earlier constraints |
-| `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 2,001 | 1846.6 | all | 0 | +756.2 / +72.2 | +1121.8 / +24.0 | no reset | 2.66 | met, second attempt, macros placed by hand |
+| `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 2,001 | 1846.6 | all | 0 | +756.2 / +72.2 | +1121.8 / +24.0 | no reset | 2.66 | met, second attempt, macros placed by `syn/macros_ram_768x60.tcl` |
 | `htd_crc` | 19,810 | 2680.4 | all | 0 | +901.3 / +49.7 | +1244.5 / +36.3 | +1235.6 / +39.1 | 6.84 | met |
 | `htd_output` | 5,620 | 700.0 | all | 0 | +1093.7 / +10.6 | +1356.7 / +7.4 | +1438.0 / +13.7 | 3.04 | met |
 
@@ -281,7 +281,7 @@ on the blocks without a report. What happened to the others:
 
 ## Release status
 
-Every feature of the requirements is built and tested at the top level (the
+Every feature of the specification is built and tested at the top level (the
 table "Features and their tests" in `doc/verification.rst`), and the
 known-issues list holds no data corruption and no hang. The coding loss meets
 its target at both sizes and both seeds. The release is not named 1.0,
