@@ -1,4 +1,5 @@
 rtl/htd_pkg.sv
+rtl/htd_regs_pkg.sv
 rtl/htd_siso_pkg.sv
 rtl/htd_reset_sync.sv
 rtl/htd_ram_1rw.sv

@@ -2,6 +2,7 @@
 
 module htd_regs
   import htd_pkg::*;
+  import htd_regs_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -58,7 +59,6 @@ module htd_regs
   localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH;
   localparam int unsigned NUM_STATS = 8;
   localparam int unsigned STAT_WIDTH = 32;
-  localparam int unsigned NUM_STICKY = 4;
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -211,6 +211,20 @@ module htd_regs
     endcase
   end
 
+  // WRITE DATA FIELDS
+  // verilator lint_off UNUSEDSIGNAL
+  // Reserved bits of a written word are ignored.
+  desc_push_reg_t push_word;
+  abort_reg_t abort_word;
+  stat_clear_reg_t stat_clear_word;
+  status_reg_t status_write_word;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign push_word = apb_pwdata;
+  assign abort_word = apb_pwdata;
+  assign stat_clear_word = apb_pwdata;
+  assign status_write_word = apb_pwdata;
+
   // RING LEVEL
   qptr_t ring_used;
   slot_t head_slot;
@@ -268,7 +282,7 @@ module htd_regs
   assign completion_read = apb_read && (apb_reg_q == REG_COMPLETION);
   assign comp_pop_ready = completion_read;
   assign stat_clear = apb_write && (apb_reg_q == REG_STAT_CLEAR) && apb_full_strobe
-      && apb_pwdata[0];
+      && stat_clear_word.all;
 
   // ERROR RESPONSE
   always_comb begin
@@ -290,15 +304,15 @@ module htd_regs
 
   always_comb begin
     push_desc = '0;
-    push_desc.tag = apb_pwdata[7:0];
+    push_desc.tag = push_word.tag;
     push_desc.k = desc_k_q;
     push_desc.f1 = desc_f1_q;
     push_desc.f2 = desc_f2_q;
     push_desc.crc_poly = desc_crc_q;
-    push_desc.iter_m1 = apb_pwdata[10:8];
-    push_desc.stop_crc_en = apb_pwdata[12];
-    push_desc.stop_agree_en = apb_pwdata[13];
-    push_desc.scale_off = apb_pwdata[14];
+    push_desc.iter_m1 = push_word.iter_m1;
+    push_desc.stop_crc_en = push_word.stop_crc_en;
+    push_desc.stop_agree_en = push_word.stop_agree_en;
+    push_desc.scale_off = push_word.scale_off;
   end
 
   logic push_k_legal;
@@ -327,7 +341,7 @@ module htd_regs
   logic [QUEUE_DEPTH-1:0] decide_onehot;
   logic [QUEUE_DEPTH-1:0] slot_finishing;
 
-  assign abort_tag = apb_pwdata[TAG_WIDTH-1:0];
+  assign abort_tag = abort_word.tag;
 
   // A decision or a finish in the abort cycle fixes the job's status first, so
   // the abort passes over that job and looks for another.
@@ -495,26 +509,37 @@ module htd_regs
   end
 
   // STAGING AND ENABLE REGISTERS
-  logic [APB_DATA_WIDTH-1:0] desc_k_word;
-  logic [APB_DATA_WIDTH-1:0] desc_f_word;
-  logic [APB_DATA_WIDTH-1:0] desc_crc_word;
-  logic [APB_DATA_WIDTH-1:0] irq_enable_word;
-  logic [APB_DATA_WIDTH-1:0] status_word;
+  desc_k_reg_t desc_k_word;
+  desc_f_reg_t desc_f_word;
+  desc_crc_reg_t desc_crc_word;
+  status_reg_t irq_enable_word;
+  status_reg_t status_word;
   logic comp_available;
 
   assign comp_available = comp_pop_valid;
-  assign desc_k_word = APB_DATA_WIDTH'(desc_k_q);
-  assign desc_f_word = {3'b000, desc_f2_q, 3'b000, desc_f1_q};
-  assign desc_crc_word = APB_DATA_WIDTH'(desc_crc_q);
-  assign irq_enable_word = {23'd0, irq_enable_available_q, 4'd0, irq_enable_sticky_q};
-  assign status_word = {23'd0, comp_available, 4'd0, sticky_q};
+
+  always_comb begin
+    desc_k_word = '0;
+    desc_k_word.k = desc_k_q;
+    desc_f_word = '0;
+    desc_f_word.f1 = desc_f1_q;
+    desc_f_word.f2 = desc_f2_q;
+    desc_crc_word = '0;
+    desc_crc_word.poly = desc_crc_q;
+    irq_enable_word = '0;
+    irq_enable_word.sticky = irq_enable_sticky_q;
+    irq_enable_word.comp_available = irq_enable_available_q;
+    status_word = '0;
+    status_word.sticky = sticky_q;
+    status_word.comp_available = comp_available;
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the implemented fields of a merged word are stored.
-  logic [APB_DATA_WIDTH-1:0] desc_k_merged;
-  logic [APB_DATA_WIDTH-1:0] desc_f_merged;
-  logic [APB_DATA_WIDTH-1:0] desc_crc_merged;
-  logic [APB_DATA_WIDTH-1:0] irq_enable_merged;
+  desc_k_reg_t   desc_k_merged;
+  desc_f_reg_t   desc_f_merged;
+  desc_crc_reg_t desc_crc_merged;
+  status_reg_t   irq_enable_merged;
   // verilator lint_on UNUSEDSIGNAL
 
   assign desc_k_merged = strobe_merge(desc_k_word, apb_pwdata, apb_pstrb);
@@ -532,18 +557,18 @@ module htd_regs
       irq_enable_available_q <= 1'b0;
     end else begin
       if (apb_write && (apb_reg_q == REG_DESC_K)) begin
-        desc_k_q <= desc_k_merged[K_WIDTH-1:0];
+        desc_k_q <= desc_k_merged.k;
       end
       if (apb_write && (apb_reg_q == REG_DESC_F)) begin
-        desc_f1_q <= desc_f_merged[K_WIDTH-1:0];
-        desc_f2_q <= desc_f_merged[16+:K_WIDTH];
+        desc_f1_q <= desc_f_merged.f1;
+        desc_f2_q <= desc_f_merged.f2;
       end
       if (apb_write && (apb_reg_q == REG_DESC_CRC)) begin
-        desc_crc_q <= desc_crc_merged[CRC_WIDTH-1:0];
+        desc_crc_q <= desc_crc_merged.poly;
       end
       if (apb_write && (apb_reg_q == REG_IRQ_ENABLE)) begin
-        irq_enable_sticky_q <= irq_enable_merged[NUM_STICKY-1:0];
-        irq_enable_available_q <= irq_enable_merged[8];
+        irq_enable_sticky_q <= irq_enable_merged.sticky;
+        irq_enable_available_q <= irq_enable_merged.comp_available;
       end
     end
   end
@@ -562,7 +587,7 @@ module htd_regs
     sticky_set[STICKY_ABORT_NO_MATCH] = abort_fire && !abort_match;
     sticky_clear = '0;
     if (apb_write && (apb_reg_q == REG_STATUS) && apb_pstrb[0]) begin
-      sticky_clear = apb_pwdata[NUM_STICKY-1:0];
+      sticky_clear = status_write_word.sticky;
     end
     sticky_d = (sticky_q & ~sticky_clear) | sticky_set;
   end
@@ -591,8 +616,8 @@ module htd_regs
     irq_enable_sticky_d = irq_enable_sticky_q;
     irq_enable_available_d = irq_enable_available_q;
     if (apb_write && (apb_reg_q == REG_IRQ_ENABLE)) begin
-      irq_enable_sticky_d = irq_enable_merged[NUM_STICKY-1:0];
-      irq_enable_available_d = irq_enable_merged[8];
+      irq_enable_sticky_d = irq_enable_merged.sticky;
+      irq_enable_available_d = irq_enable_merged.comp_available;
     end
     irq_d = (|(sticky_d & irq_enable_sticky_d)) || ((comp_count_d != '0) && irq_enable_available_d);
   end
@@ -641,33 +666,39 @@ module htd_regs
 
   // READ DATA
   logic [APB_DATA_WIDTH-1:0] read_word;
+  config_reg_t config_word;
+  level_reg_t level_word;
+  completion_reg_t completion_word;
+
+  always_comb begin
+    config_word = '0;
+    config_word.num_siso = CONFIG_NUM_SISO_WIDTH'(NUM_SISO);
+    config_word.window_len = CONFIG_WINDOW_LEN_WIDTH'(WINDOW_LEN);
+    config_word.llr_width = CONFIG_LLR_WIDTH_WIDTH'(LLR_WIDTH);
+    config_word.slots = CONFIG_SLOTS_WIDTH'(QUEUE_DEPTH);
+    level_word = '0;
+    level_word.slots = ring_used;
+    level_word.completions = comp_count;
+    completion_word = '0;
+    completion_word.tag = comp_pop_data.tag;
+    completion_word.status = comp_pop_data.status;
+    completion_word.halves = comp_pop_data.halves;
+    completion_word.crc_pass = comp_pop_data.crc_pass;
+    completion_word.stop = comp_pop_data.stop;
+  end
 
   always_comb begin
     read_word = '0;
     unique case (apb_reg_q)
       REG_ID: read_word = ID_VALUE;
-      REG_CONFIG: begin
-        read_word[4:0]   = 5'(NUM_SISO);
-        read_word[15:8]  = 8'(WINDOW_LEN);
-        read_word[19:16] = 4'(LLR_WIDTH);
-        read_word[28:24] = 5'(QUEUE_DEPTH);
-      end
+      REG_CONFIG: read_word = config_word;
       REG_STATUS: read_word = status_word;
       REG_IRQ_ENABLE: read_word = irq_enable_word;
       REG_DESC_K: read_word = desc_k_word;
       REG_DESC_F: read_word = desc_f_word;
       REG_DESC_CRC: read_word = desc_crc_word;
-      REG_LEVEL: begin
-        read_word[4:0]  = ring_used;
-        read_word[12:8] = comp_count;
-      end
-      REG_COMPLETION: begin
-        read_word[7:0] = comp_pop_data.tag;
-        read_word[9:8] = comp_pop_data.status;
-        read_word[14:10] = comp_pop_data.halves;
-        read_word[15] = comp_pop_data.crc_pass;
-        read_word[17:16] = comp_pop_data.stop;
-      end
+      REG_LEVEL: read_word = level_word;
+      REG_COMPLETION: read_word = completion_word;
       REG_STAT: read_word = stat_q[apb_stat_q];
       default: read_word = '0;
     endcase

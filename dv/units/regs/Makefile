@@ -10,6 +10,7 @@ DEFINES := -DHTD_NUM_SISO=$(NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) -DHTD_LLR_W
 OBJ := $(BUILD)/obj_s$(NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH)
 
 OWN_SOURCES := \
+	$(RTL)/htd_regs_pkg.sv \
 	$(RTL)/htd_regs.sv \
 	$(RTL)/checkers/htd_regs_checker.sv \
 	$(RTL)/checkers/htd_regs_bind.sv
