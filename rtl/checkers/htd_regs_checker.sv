@@ -2,6 +2,7 @@
 
 module htd_regs_checker
   import htd_pkg::*;
+  import htd_regs_pkg::*;
 #(
     localparam int unsigned COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1)
 ) (
@@ -68,8 +69,57 @@ module htd_regs_checker
   // The assertions sample the asynchronous reset of the unit synchronously.
 
   localparam int unsigned SEQ_WIDTH = 32;
+  localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH;
+  localparam int unsigned BYTE_OFFSET_WIDTH = $clog2(APB_DATA_WIDTH / 8);
+  localparam int unsigned LTE_GROUPS = 4;
 
   typedef logic [SEQ_WIDTH-1:0] seq_t;
+  typedef logic [APB_ADDR_WIDTH-1:0] addr_t;
+  typedef logic [COUNT_WIDTH-1:0] count_t;
+
+  // REGISTER MAP
+  localparam addr_t OFFSET_ID = 12'h000;
+  localparam addr_t OFFSET_CONFIG = 12'h004;
+  localparam addr_t OFFSET_STATUS = 12'h008;
+  localparam addr_t OFFSET_IRQ_ENABLE = 12'h00C;
+  localparam addr_t OFFSET_DESC_K = 12'h010;
+  localparam addr_t OFFSET_DESC_F = 12'h014;
+  localparam addr_t OFFSET_DESC_CRC = 12'h018;
+  localparam addr_t OFFSET_DESC_PUSH = 12'h01C;
+  localparam addr_t OFFSET_LEVEL = 12'h020;
+  localparam addr_t OFFSET_COMPLETION = 12'h024;
+  localparam addr_t OFFSET_ABORT = 12'h028;
+  localparam addr_t OFFSET_STAT_FIRST = 12'h040;
+  localparam addr_t OFFSET_STAT_LAST = 12'h05C;
+  localparam addr_t OFFSET_STAT_CLEAR = 12'h060;
+  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4854_4443;
+
+  // LTE block sizes in four groups of their own step
+  localparam int unsigned LTE_GROUP_LAST[LTE_GROUPS] = '{512, 1024, 2048, K_MAX};
+  localparam int unsigned LTE_GROUP_STEP[LTE_GROUPS] = '{8, 16, 32, 64};
+
+  function automatic logic same_word(addr_t address, addr_t offset);
+    return (address >> BYTE_OFFSET_WIDTH) == (offset >> BYTE_OFFSET_WIDTH);
+  endfunction
+
+  function automatic logic lte_block_size(blk_len_t k);
+    int unsigned first;
+    logic legal;
+    first = K_MIN;
+    legal = 1'b0;
+    for (int unsigned g = 0; g < LTE_GROUPS; g++) begin
+      if ((int'(k) >= first) && (int'(k) <= LTE_GROUP_LAST[g])
+          && ((int'(k) % LTE_GROUP_STEP[g]) == 0)) begin
+        legal = 1'b1;
+      end
+      first = LTE_GROUP_LAST[g] + LTE_GROUP_STEP[g];
+    end
+    return legal;
+  endfunction
+
+  function automatic logic descriptor_illegal(blk_len_t k, blk_len_t f1, blk_len_t f2);
+    return !lte_block_size(k) || !f1[0] || f2[0] || (f1 >= k) || (f2 >= k);
+  endfunction
 
   // RING VIEW
   qptr_t ring_used;
@@ -86,6 +136,83 @@ module htd_regs_checker
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
       slot_live[i] = ({1'b0, slot_t'(slot_t'(i) - head_slot)} < ring_used);
+    end
+  end
+
+  // ACCESS DECODE
+  logic   apb_transfer;
+  logic   apb_write_transfer;
+  logic   apb_read_transfer;
+  logic   apb_full_strobe;
+  logic   at_id;
+  logic   at_config;
+  logic   at_status;
+  logic   at_level;
+  logic   at_irq_enable;
+  logic   at_desc_k;
+  logic   at_desc_f;
+  logic   at_desc_crc;
+  logic   at_completion;
+  logic   at_desc_push;
+  logic   at_abort;
+  logic   at_stat_clear;
+  logic   map_read_write;
+  logic   map_read_only;
+  logic   map_command;
+  logic   map_stat;
+  logic   push_write;
+  logic   push_accepted;
+  logic   completion_pop;
+  logic   expected_error;
+  count_t expected_slots_q;
+  count_t expected_completions_q;
+
+  assign apb_transfer = apb_access && apb_pready;
+  assign apb_write_transfer = apb_transfer && apb_pwrite;
+  assign apb_read_transfer = apb_transfer && !apb_pwrite;
+  assign apb_full_strobe = &apb_pstrb;
+  assign at_id = same_word(apb_paddr, OFFSET_ID);
+  assign at_config = same_word(apb_paddr, OFFSET_CONFIG);
+  assign at_status = same_word(apb_paddr, OFFSET_STATUS);
+  assign at_level = same_word(apb_paddr, OFFSET_LEVEL);
+  assign at_completion = same_word(apb_paddr, OFFSET_COMPLETION);
+  assign at_irq_enable = same_word(apb_paddr, OFFSET_IRQ_ENABLE);
+  assign at_desc_k = same_word(apb_paddr, OFFSET_DESC_K);
+  assign at_desc_f = same_word(apb_paddr, OFFSET_DESC_F);
+  assign at_desc_crc = same_word(apb_paddr, OFFSET_DESC_CRC);
+  assign at_desc_push = same_word(apb_paddr, OFFSET_DESC_PUSH);
+  assign at_abort = same_word(apb_paddr, OFFSET_ABORT);
+  assign at_stat_clear = same_word(apb_paddr, OFFSET_STAT_CLEAR);
+  assign map_stat = ((apb_paddr >> BYTE_OFFSET_WIDTH) >= (OFFSET_STAT_FIRST >> BYTE_OFFSET_WIDTH))
+      && ((apb_paddr >> BYTE_OFFSET_WIDTH) <= (OFFSET_STAT_LAST >> BYTE_OFFSET_WIDTH));
+  assign map_read_write = at_status || at_irq_enable || at_desc_k || at_desc_f || at_desc_crc;
+  assign map_read_only = at_id || at_config || at_level || at_completion || map_stat;
+  assign map_command = at_desc_push || at_abort || at_stat_clear;
+
+  // These levels count from the register accesses alone. A push is taken with
+  // full strobes and a free slot, and a COMPLETION read pops when a completion
+  // waits.
+  assign push_write = apb_write_transfer && at_desc_push && apb_full_strobe;
+  assign push_accepted = push_write && (expected_slots_q != COUNT_WIDTH'(QUEUE_DEPTH));
+  assign completion_pop = apb_read_transfer && at_completion && (expected_completions_q != '0);
+  assign expected_error = !(map_read_write || map_read_only || map_command)
+      || (apb_pwrite && map_read_only)
+      || (apb_pwrite && map_command && !apb_full_strobe)
+      || (push_write && !push_accepted)
+      || (!apb_pwrite && at_completion && (expected_completions_q == '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_slots_q <= '0;
+      expected_completions_q <= '0;
+    end else begin
+      if (push_accepted != retire_fire) begin
+        expected_slots_q <= push_accepted ? expected_slots_q + 1'b1 : expected_slots_q - 1'b1;
+      end
+      if (retire_fire != completion_pop) begin
+        expected_completions_q <= retire_fire ? expected_completions_q + 1'b1
+            : expected_completions_q - 1'b1;
+      end
     end
   end
 
@@ -115,12 +242,6 @@ module htd_regs_checker
   a_apb_ready_outside_reset :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready);
 
-  a_apb_error_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_access);
-
-  a_apb_no_read_data_on_error :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> (apb_prdata == '0));
-
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apb_pready && !irq);
 
@@ -130,6 +251,50 @@ module htd_regs_checker
   // An access in the first cycle after the release of the reset is served.
   a_in_service_after_reset :
   assert property (@(posedge clk) rst_n |-> reset_regs_in_service);
+
+  // REGISTER RESPONSE
+  config_reg_t expected_config;
+  level_reg_t  expected_level;
+  status_reg_t read_status;
+
+  always_comb begin
+    expected_config = '0;
+    expected_config.num_siso = CONFIG_NUM_SISO_WIDTH'(NUM_SISO);
+    expected_config.window_len = CONFIG_WINDOW_LEN_WIDTH'(WINDOW_LEN);
+    expected_config.llr_width = CONFIG_LLR_WIDTH_WIDTH'(LLR_WIDTH);
+    expected_config.slots = CONFIG_SLOTS_WIDTH'(QUEUE_DEPTH);
+    expected_level = '0;
+    expected_level.slots = expected_slots_q;
+    expected_level.completions = expected_completions_q;
+  end
+
+  assign read_status = apb_prdata;
+
+  a_apb_error_as_specified :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_transfer |-> (apb_pslverr == expected_error));
+
+  a_read_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_read_transfer && at_id |-> (apb_prdata == ID_VALUE));
+
+  a_read_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_read_transfer && at_config |-> (apb_prdata == expected_config));
+
+  a_read_write_only_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_read_transfer && map_command |-> (apb_prdata == '0));
+
+  a_read_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_read_transfer && at_level |-> (apb_prdata == expected_level));
+
+  a_read_status_available :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_read_transfer && at_status |->
+      (read_status.comp_available == (expected_completions_q != '0))
+      && (read_status.reserved_top == '0) && (read_status.reserved_low == '0));
 
   // RING INVARIANTS
   a_ring_level :
@@ -144,13 +309,85 @@ module htd_regs_checker
   a_decided_on_live_slots :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_decided_q & ~slot_live) == '0);
 
-  a_push_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    push_fire |-> (ring_used != qptr_t'(QUEUE_DEPTH)));
+  a_ring_level_as_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n) COUNT_WIDTH'(ring_used) == expected_slots_q);
 
-  a_retire_done_head :
+  // PUSH VALIDATION AND RETIRE
+  // A pushed job is rejected, and so finished at once, when its descriptor
+  // breaks a rule or its tag is reserved as the push starts. The reservation
+  // is set by the loader and outlives a free of the same tag in one cycle.
+  logic [NUM_TAGS-1:0] reserved_tags_q;
+  logic [QUEUE_DEPTH-1:0] job_finished_q;
+  logic [QUEUE_DEPTH-1:0] job_finished;
+  logic push_accepted_q;
+  slot_t push_slot_q;
+  logic push_tag_reserved_q;
+  logic push_rejected;
+  desc_push_reg_t push_word;
+  desc_t pushed_desc;
+  logic pushed_illegal;
+
+  assign push_word = apb_pwdata;
+  assign pushed_desc = regs_slot_desc[push_slot_q];
+  assign pushed_illegal = descriptor_illegal(pushed_desc.k, pushed_desc.f1, pushed_desc.f2);
+  assign push_rejected = push_accepted_q && (pushed_illegal || push_tag_reserved_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_tags_q <= '0;
+      push_accepted_q <= 1'b0;
+      push_slot_q <= '0;
+      push_tag_reserved_q <= 1'b0;
+    end else begin
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        if (loader_regs_reserve_valid && (loader_regs_reserve_tag == tag_t'(t))) begin
+          reserved_tags_q[t] <= 1'b1;
+        end else if (loader_regs_free_all
+            || (loader_regs_free_valid && (loader_regs_free_tag == tag_t'(t)))) begin
+          reserved_tags_q[t] <= 1'b0;
+        end
+      end
+      push_accepted_q <= push_accepted;
+      if (push_accepted) begin
+        push_slot_q <= tail_slot;
+        push_tag_reserved_q <= reserved_tags_q[push_word.tag];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      job_finished[i] = job_finished_q[i] || (push_rejected && (push_slot_q == slot_t'(i)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_finished_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+        if (retire_fire && (head_slot == slot_t'(i))) begin
+          job_finished_q[i] <= 1'b0;
+        end else if ((loader_regs_finish_valid && (loader_regs_finish.slot == slot_t'(i)))
+            || (ctrl_regs_finish_valid && (ctrl_regs_finish.slot == slot_t'(i)))
+            || (output_regs_finish_valid && (output_regs_finish.slot == slot_t'(i)))
+            || (push_rejected && (push_slot_q == slot_t'(i)))) begin
+          job_finished_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_push_reject_as_specified :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retire_fire |-> (ring_used != '0) && regs_slot_done[head_slot]);
+    push_accepted_q |-> (regs_slot_done[push_slot_q] == push_rejected));
+
+  // The oldest job leaves for the FIFO as soon as it is finished and the FIFO
+  // has room, and at no other time.
+  a_retire_as_specified :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_fire == ((expected_slots_q != '0) && job_finished[head_slot]
+      && (expected_completions_q != COUNT_WIDTH'(QUEUE_DEPTH))));
 
   // FINISH AND DECIDE TARGETS
   a_loader_finish_live :
@@ -219,12 +456,9 @@ module htd_regs_checker
   a_fifo_level :
   assert property (@(posedge clk) disable iff (!rst_n) comp_count <= COUNT_WIDTH'(QUEUE_DEPTH));
 
-  a_fifo_push_only_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    retire_fire |-> comp_push_valid && comp_push_ready);
-
-  a_fifo_pop_only_when_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) comp_pop_valid |-> (comp_count != '0));
+  // Only a COMPLETION read pops, and never an empty FIFO.
+  a_completion_count_as_read :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_count == expected_completions_q);
 
   // JOB TRACKING
   // Every pushed job gets a sequence number. A retire must take the oldest
@@ -248,17 +482,18 @@ module htd_regs_checker
         retire_seq_q <= retire_seq_q + 1'b1;
         ghost_pending_q[head_slot] <= 1'b0;
       end
-      if (push_fire) begin
+      if (push_accepted) begin
         push_seq_q <= push_seq_q + 1'b1;
         ghost_seq_q[tail_slot] <= push_seq_q;
-        ghost_tag_q[tail_slot] <= apb_pwdata[TAG_WIDTH-1:0];
+        ghost_tag_q[tail_slot] <= push_word.tag;
         ghost_pending_q[tail_slot] <= 1'b1;
       end
     end
   end
 
   a_push_into_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) push_fire |-> !ghost_pending_q[tail_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_accepted |-> !ghost_pending_q[tail_slot]);
 
   a_retire_pending_job :
   assert property (@(posedge clk) disable iff (!rst_n) retire_fire |-> ghost_pending_q[head_slot]);
@@ -278,13 +513,23 @@ module htd_regs_checker
   a_pending_matches_live :
   assert property (@(posedge clk) disable iff (!rst_n) ghost_pending_q == slot_live);
 
-  // Completions leave the FIFO exactly as they entered it.
+  // COMPLETION reads return the completions in the order they entered the FIFO.
   completion_t [QUEUE_DEPTH-1:0] ghost_comp_q;
   slot_t ghost_comp_write_q;
   slot_t ghost_comp_read_q;
-  logic comp_pop_fire;
+  completion_t ghost_comp_head;
+  completion_reg_t expected_completion;
 
-  assign comp_pop_fire = comp_pop_valid && comp_pop_ready;
+  assign ghost_comp_head = ghost_comp_q[ghost_comp_read_q];
+
+  always_comb begin
+    expected_completion = '0;
+    expected_completion.tag = ghost_comp_head.tag;
+    expected_completion.status = ghost_comp_head.status;
+    expected_completion.halves = ghost_comp_head.halves;
+    expected_completion.crc_pass = ghost_comp_head.crc_pass;
+    expected_completion.stop = ghost_comp_head.stop;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,24 +541,24 @@ module htd_regs_checker
         ghost_comp_q[ghost_comp_write_q] <= comp_push_data;
         ghost_comp_write_q <= ghost_comp_write_q + 1'b1;
       end
-      if (comp_pop_fire) begin
+      if (completion_pop) begin
         ghost_comp_read_q <= ghost_comp_read_q + 1'b1;
       end
     end
   end
 
-  a_fifo_order :
+  a_completion_read_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    comp_pop_fire |-> (comp_pop_data == ghost_comp_q[ghost_comp_read_q]));
+    completion_pop |-> (apb_prdata == expected_completion));
 
   // verilator lint_off UNUSEDSIGNAL
   // Ports kept for a uniform checker interface.
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot, regs_slot_desc, loader_regs_reserve_valid,
-                           loader_regs_reserve_tag, loader_regs_free_valid,
-                           loader_regs_free_tag, loader_regs_free_all,
-                           loader_regs_unknown_packet, siso_regs_busy, ctrl_regs_half_done,
-                           loader_regs_finish, ctrl_regs_finish, output_regs_finish};
+  assign unused_inputs = ^{apb_pprot, pushed_desc, loader_regs_finish, ctrl_regs_finish,
+                           output_regs_finish, read_status, push_word, loader_regs_unknown_packet,
+                           siso_regs_busy,
+                           ctrl_regs_half_done, push_fire, comp_push_valid, comp_push_ready,
+                           comp_pop_valid, comp_pop_ready, comp_pop_data};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
