@@ -45,6 +45,7 @@ module htd_crc_checker
   step_t window_top;
   logic half_restart;
   blk_len_t read_rows;  // rows per lane of the buffer being read
+  blk_len_t live_steps_q;  // natural-half steps taken since the previous result or flush
 
   // LIVE ORDER MODEL
   assign live_step = siso_out.valid && !ctrl_half_cfg.interleaved;
@@ -71,6 +72,19 @@ module htd_crc_checker
           window_base_q <= step_t'(32'(window_base_q) + WIN_STEPS);
         end
       end
+    end
+  end
+
+  // Every step carries one output of each lane, so a natural half is complete after L steps.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_steps_q <= '0;
+    end else if (ctrl_dp_flush) begin
+      live_steps_q <= '0;
+    end else if (crc_ctrl_result_valid) begin
+      live_steps_q <= blk_len_t'(live_step);
+    end else if (live_step) begin
+      live_steps_q <= live_steps_q + 1'b1;
     end
   end
 
@@ -108,10 +122,9 @@ module htd_crc_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     crc_ctrl_result_valid |=> !crc_ctrl_result_valid);
 
-  a_result_follows_last :
-  assert property (@(posedge clk) disable iff (!rst_n) crc_ctrl_result_valid |-> $past(
-      live_step && siso_out.last, 2
-  ));
+  a_result_once_after_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    crc_ctrl_result_valid |-> live_steps_q == (ctrl_job_cfg.seg_len >> 1));
 
   a_result_latency :
   assert property (@(posedge clk) disable iff (!rst_n) ($past(

@@ -40,6 +40,9 @@ module htd_output_checker
   hd_buf_t buf_ptr_q;  // buffer expected next, kept apart from the unit's own pointer
   blk_len_t beat_count_q;
   logic last_seen_q;
+  logic last_beat_q;  // last beat accepted since the previous finish
+  logic [NUM_HD_BUFS-1:0] finished_q;  // finish given while the buffer holds its job
+  hd_buf_t finish_buf_q;  // buffer of the next finish, jobs finish in buffer order
   // verilator lint_off UNUSEDSIGNAL
   job_rec_t rec;  // decoder fields are not checked here
   // verilator lint_on UNUSEDSIGNAL
@@ -70,6 +73,36 @@ module htd_output_checker
         last_seen_q <= 1'b1;
       end
     end
+  end
+
+  // FINISH TRACKING
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_beat_q  <= 1'b0;
+      finish_buf_q <= '0;
+    end else if (output_regs_finish_valid) begin
+      last_beat_q  <= 1'b0;
+      finish_buf_q <= ~finish_buf_q;
+    end else if (beat_fire && hard_tlast) begin
+      last_beat_q <= 1'b1;
+    end
+  end
+
+  for (genvar buffer = 0; buffer < NUM_HD_BUFS; buffer++) begin : g_finished
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        finished_q[buffer] <= 1'b0;
+      end else if (ext_buf_state[buffer] != HD_OUTPUT) begin
+        finished_q[buffer] <= 1'b0;
+      end else if (output_regs_finish_valid && finish_buf_q == hd_buf_t'(buffer)) begin
+        finished_q[buffer] <= 1'b1;
+      end
+    end
+
+    a_buffer_left_after_finish :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        ext_buf_state[buffer] == HD_OUTPUT
+    ) && ext_buf_state[buffer] != HD_OUTPUT |-> finished_q[buffer]);
   end
 
   // RESET
@@ -125,9 +158,14 @@ module htd_output_checker
   assert property (@(posedge clk) disable iff (!rst_n) chunk_push_valid |-> chunk_push_ready);
 
   // COMPLETION
-  a_finish_with_release :
+  a_finish_once_per_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      output_regs_finish_valid == output_ext_release_valid);
+      output_regs_finish_valid |-> ext_buf_state[finish_buf_q] == HD_OUTPUT
+          && !finished_q[finish_buf_q]);
+
+  a_finish_after_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_regs_finish_valid && output_regs_finish.status == STATUS_OK |-> last_beat_q);
 
   a_release_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
