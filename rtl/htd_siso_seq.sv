@@ -315,8 +315,13 @@ module htd_siso_seq
     end
   end
 
-  always_ff @(posedge clk) begin
-    acq_queue_q <= acq_queue_d;
+  // The queue loads only when a request arrives or starts. Entries past the count are never read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_queue_q <= '0;
+    end else if (acq_dispatch || t1_valid || t2_valid) begin
+      acq_queue_q <= acq_queue_d;
+    end
   end
 
   // ACQUISITION RECURSION
@@ -350,20 +355,31 @@ module htd_siso_seq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (acq_dispatch) begin
-      acq_idx_q <= acq_req.last_idx;
-      acq_head_q <= (acq_req.start == START_HEAD);
-      acq_win_q <= acq_req.win;
-      acq_start_zero_q <= first_of_code;
-      acq_start_own_q <= (acq_req.start == START_STORED);
-      acq_start_lane_end_q <= (acq_req.start == START_LANE_END);
-    end else if (acq_run_q) begin
-      acq_idx_q <= acq_idx_q - 1'b1;
-    end
-    if (acq_run_q) begin
-      acq_acs_last_q <= (acq_idx_q == '0);
-      acq_acs_head_q <= acq_head_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_idx_q <= '0;
+      acq_head_q <= 1'b0;
+      acq_win_q <= '0;
+      acq_start_zero_q <= 1'b0;
+      acq_start_own_q <= 1'b0;
+      acq_start_lane_end_q <= 1'b0;
+      acq_acs_last_q <= 1'b0;
+      acq_acs_head_q <= 1'b0;
+    end else begin
+      if (acq_dispatch) begin
+        acq_idx_q <= acq_req.last_idx;
+        acq_head_q <= (acq_req.start == START_HEAD);
+        acq_win_q <= acq_req.win;
+        acq_start_zero_q <= first_of_code;
+        acq_start_own_q <= (acq_req.start == START_STORED);
+        acq_start_lane_end_q <= (acq_req.start == START_LANE_END);
+      end else if (acq_run_q) begin
+        acq_idx_q <= acq_idx_q - 1'b1;
+      end
+      if (acq_run_q) begin
+        acq_acs_last_q <= (acq_idx_q == '0);
+        acq_acs_head_q <= acq_head_q;
+      end
     end
   end
 
