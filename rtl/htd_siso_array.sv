@@ -24,14 +24,6 @@ module htd_siso_array
 
   localparam int unsigned NUM_CODES = 2;
 
-  function automatic metric_vec_t known_state_zero();
-    metric_vec_t metrics;
-    for (int unsigned state = 0; state < NUM_STATES; state++) begin
-      metrics[state] = (state == 0) ? '0 : metric_t'(IMPOSSIBLE);
-    end
-    return metrics;
-  endfunction
-
   typedef struct packed {
     logic     code;
     nii_row_t row;

@@ -165,6 +165,15 @@ package htd_siso_pkg;
     return minimum;
   endfunction
 
+  // Start metrics of a known state 0, as at the block start and past the tail.
+  function automatic metric_vec_t known_state_zero();
+    metric_vec_t metrics;
+    for (int unsigned state = 0; state < NUM_STATES; state++) begin
+      metrics[state] = (state == 0) ? '0 : metric_t'(IMPOSSIBLE);
+    end
+    return metrics;
+  endfunction
+
   // Distance of a metric above the vector minimum, held at NII_METRIC_MAX.
   function automatic metric_t nii_limit(metric_t metric, metric_t minimum);
     metric_t distance;

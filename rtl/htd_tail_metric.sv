@@ -39,14 +39,6 @@ module htd_tail_metric
     return result;
   endfunction
 
-  function automatic metric_vec_t known_state_zero();
-    metric_vec_t metrics;
-    for (int unsigned state = 0; state < NUM_STATES; state++) begin
-      metrics[state] = (state == 0) ? '0 : metric_t'(IMPOSSIBLE);
-    end
-    return metrics;
-  endfunction
-
   logic [RUN_WIDTH-1:0] run_count_q;
   logic run;
   llr_t [LLRS_PER_CODE-1:0] code_tail;
