@@ -22,6 +22,8 @@ module htd_siso_llr
 );
 
   localparam int unsigned NUM_INPUTS = 2;
+  localparam int unsigned LEVEL1_SIZE = NUM_STATES / 2;  // minima of state pairs
+  localparam int unsigned LEVEL2_SIZE = NUM_STATES / 4;  // minima of four states
 
   typedef lambda_t [NUM_INPUTS-1:0][NUM_STATES-1:0] partial_t;
   typedef lambda_t [NUM_INPUTS-1:0] lambda_pair_t;
@@ -47,12 +49,12 @@ module htd_siso_llr
   endfunction
 
   function automatic lambda_t min_of_states(lambda_t [NUM_STATES-1:0] value);
-    lambda_t level1[4];
-    lambda_t level2[2];
-    for (int unsigned index = 0; index < 4; index++) begin
+    lambda_t level1[LEVEL1_SIZE];
+    lambda_t level2[LEVEL2_SIZE];
+    for (int unsigned index = 0; index < LEVEL1_SIZE; index++) begin
       level1[index] = lambda_min(value[2*index], value[2*index+1]);
     end
-    for (int unsigned index = 0; index < 2; index++) begin
+    for (int unsigned index = 0; index < LEVEL2_SIZE; index++) begin
       level2[index] = lambda_min(level1[2*index], level1[2*index+1]);
     end
     return lambda_min(level2[0], level2[1]);
