@@ -53,8 +53,9 @@ module htd_siso_array
   step_t fwd_step;
   logic rd_req;
   step_t rd_req_top;
-  logic start_event;
   logic rd_active;
+  logic rd_first;
+  step_t rd_window_step;
   logic pend_valid;
   logic acq_dispatch;
   logic acq_hold;
@@ -136,8 +137,9 @@ module htd_siso_array
       .fwd_step          (fwd_step),
       .rd_req            (rd_req),
       .rd_req_top        (rd_req_top),
-      .start_event       (start_event),
       .rd_active         (rd_active),
+      .rd_first          (rd_first),
+      .rd_window_step    (rd_window_step),
       .pend_valid        (pend_valid),
       .acq_dispatch      (acq_dispatch),
       .acq_hold          (acq_hold),

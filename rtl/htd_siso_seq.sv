@@ -40,8 +40,9 @@ module htd_siso_seq
     output step_t                     fwd_step,
     output logic                      rd_req,
     output step_t                     rd_req_top,
-    output logic                      start_event,
     output logic                      rd_active,
+    output logic                      rd_first,
+    output step_t                     rd_window_step,
     output logic                      pend_valid,
     output logic                      acq_dispatch,
     output logic                      acq_hold,
@@ -153,6 +154,7 @@ module htd_siso_seq
   logic rd_done;
   logic rd_free;
   logic start_pend;
+  logic start_event;
 
   // Backward pipeline
   logic bwd_valid_s1;
@@ -597,6 +599,8 @@ module htd_siso_seq
   assign fwd_step = fwd_step_s3;
   assign rd_req_top = rd_req_win.top;
   assign rd_active = rd_active_q;
+  assign rd_first = rd_first_q;
+  assign rd_window_step = rd_step_q;
   assign pend_valid = pend_valid_q;
   assign acq_hold = acq_hold_q;
   assign acq_busy = (acq_count_q != '0) || acq_run_q || acq_load_q || acq_acs_q || acq_hold_q;

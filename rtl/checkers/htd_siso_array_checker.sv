@@ -28,8 +28,9 @@ module htd_siso_array_checker
     input step_t fwd_step,  // forward step written to the alpha stack
     input logic rd_req,  // acquisition asks for the reader
     input step_t rd_req_top,  // top step of that window
-    input logic start_event,  // that window is read back from the next cycle
     input logic rd_active,
+    input logic rd_first,  // first reader cycle of a window
+    input step_t rd_window_step,  // step the reader is at
     input logic pend_valid,
     input logic acq_dispatch,
     input logic acq_queue_overflow,
@@ -40,6 +41,7 @@ module htd_siso_array_checker
     input logic [NUM_WIN_BANKS-1:0] win_bank_held,
     input logic fwd_valid,  // forward recursion step
     input logic bwd_valid,  // backward recursion step
+    input logic fwd_final,  // lane end metrics written
     input logic [NUM_SISO-1:0] fwd_spread_ok,
     input logic [NUM_SISO-1:0] fwd_select_ok,
     input logic [NUM_SISO-1:0] bwd_spread_ok,
@@ -47,17 +49,24 @@ module htd_siso_array_checker
     input logic [NUM_SISO-1:0] acq_spread_ok,
     input logic [NUM_SISO-1:0] acq_select_ok,
     input metric_vec_t [NUM_SISO-1:0] beta_end,  // captured metrics before the limit
-    input logic nii_ba_capture,
-    input logic nii_b0_capture,
+    input logic nii_end_valid,  // boundary metrics in the limit stage
     input logic nii_wr_valid,  // boundary metric store write
-    input metric_vec_t [NUM_SISO-1:0] nii_wr_data
+    input logic nii_wr_code,
+    input nii_row_t nii_wr_row,
+    input metric_vec_t [NUM_SISO-1:0] nii_wr_data,
+    input logic nii_rd_en,
+    input logic nii_rd_code,
+    input nii_row_t nii_rd_row
 );
 
   // verilator lint_off SYNCASYNCNET
   // The assertions sample the asynchronous reset of the unit synchronously.
 
-  localparam int unsigned OUTPUT_LATENCY = 8;  // reader start to the window's first output
+  localparam int unsigned OUTPUT_LATENCY = 7;  // first reader cycle to the window's first output
+  localparam int unsigned BACKWARD_LATENCY = 4;  // backward step to its output
   localparam int unsigned STACK_READ_DELAY = 3;  // reader request to the earliest stack read
+  localparam int unsigned NUM_CODES = 2;
+  localparam int unsigned NII_ROWS = 1 << NII_ROW_WIDTH;
 
   function automatic step_t win_top_step(win_t win, step_t last_step);
     logic [STEP_WIDTH:0] top;
@@ -193,6 +202,28 @@ module htd_siso_array_checker
     end
   end
 
+  // BOUNDARY STORE ROWS OF EACH CODE
+  // Rows written in the code's running or latest half, and those written in the half of the same
+  // code before it. The first half of a code reads nothing and starts with no stored row.
+  logic [NUM_CODES-1:0][NII_ROWS-1:0] nii_written_q;
+  logic [NUM_CODES-1:0][NII_ROWS-1:0] nii_stored_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nii_written_q <= '0;
+      nii_stored_q  <= '0;
+    end else begin
+      if (ctrl_half_start) begin
+        nii_written_q[ctrl_half_cfg.interleaved] <= '0;
+        nii_stored_q[ctrl_half_cfg.interleaved] <=
+            ctrl_half_cfg.first_of_code ? '0 : nii_written_q[ctrl_half_cfg.interleaved];
+      end
+      if (nii_wr_valid) begin
+        nii_written_q[nii_wr_code][nii_wr_row] <= 1'b1;
+      end
+    end
+  end
+
   // STEP INPUT
   a_in_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_dp_flush)
@@ -219,9 +250,9 @@ module htd_siso_array_checker
 
   a_window_latency :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_dp_flush)
-    start_event |-> ##OUTPUT_LATENCY
+    rd_active && rd_first |-> ##OUTPUT_LATENCY
       siso_out.valid && (siso_out.step == $past(
-      rd_req_top, OUTPUT_LATENCY
+      rd_window_step, OUTPUT_LATENCY
   )))
   else $error("siso first output of a window late");
 
@@ -300,7 +331,9 @@ module htd_siso_array_checker
   else $error("siso windows not in ascending order");
 
   a_out_after_backward :
-  assert property (@(posedge clk) disable iff (!rst_n) siso_out.valid |-> $past(siso_busy, 4))
+  assert property (@(posedge clk) disable iff (!rst_n) siso_out.valid |-> $past(
+      bwd_valid, BACKWARD_LATENCY
+  ))
   else $error("siso output without a backward step");
 
   a_inactive_lanes_zero :
@@ -346,9 +379,17 @@ module htd_siso_array_checker
   else $error("siso acquisition candidate spread above 5*DELTA");
 
   // BOUNDARY METRIC STORE
-  a_nii_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(nii_ba_capture && nii_b0_capture))
-  else $error("siso two boundary metric writes in one cycle");
+  // BA(v) of v >= 1 is single-buffered, so the acquisition must read it before the window's own
+  // backward pass rewrites it. Every other read goes to the bank the running half does not write.
+  a_nii_read_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nii_rd_en |-> !nii_written_q[nii_rd_code][nii_rd_row])
+  else $error("siso boundary metric row read after the running half rewrote it");
+
+  a_nii_read_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nii_rd_en |-> nii_stored_q[nii_rd_code][nii_rd_row])
+  else $error("siso boundary metric row read but not written by the previous half of its code");
 
   a_nii_write_limit :
   assert property (@(posedge clk) disable iff (!rst_n) nii_wr_valid |-> nii_within_limit(
@@ -363,14 +404,19 @@ module htd_siso_array_checker
   else $error("siso boundary metric not normalized and limited from the window end metrics");
 
   // HALF AND JOB BOUNDARIES
+  logic pipeline_idle;
+
+  assign pipeline_idle = !siso_busy && !lane_ctrl.fwd_en_s1 && !lane_ctrl.fwd_en_s2 && !fwd_final &&
+      !lane_ctrl.bwd_en_s1 && !lane_ctrl.bwd_en_s2 && !lane_ctrl.bwd_en_s4 &&
+      !lane_ctrl.bwd_en_s5 && !lane_ctrl.bwd_en_s6 && !nii_end_valid && !nii_wr_valid &&
+      !rd_active && !pend_valid && !acq_busy && !siso_out.valid;
+
   a_quiet_half_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_half_start |-> !siso_busy && !rd_active && !pend_valid && !acq_busy && !siso_out.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_half_start |-> pipeline_idle)
   else $error("siso half started while the previous one is in flight");
 
   a_quiet_job_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_job_start |-> !siso_busy && !rd_active && !pend_valid && !acq_busy && !siso_out.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_job_start |-> pipeline_idle)
   else $error("siso job started while a half is in flight");
 
 endmodule
