@@ -8,7 +8,7 @@ module htd_siso_array_checker
     input logic rst_n,
     input logic ctrl_job_start,
     // verilator lint_off UNUSEDSIGNAL
-    // Of the configuration only the last step is checked, and lane data only by the testbench.
+    // Only a few configuration fields are checked, and lane data only by the testbench.
     input job_cfg_t ctrl_job_cfg,
     input half_cfg_t ctrl_half_cfg,
     input lane_read_t perm_siso_rd,
