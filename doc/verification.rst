@@ -216,6 +216,11 @@ Mixed traffic and robustness
      - Every iteration count from 1 to 8 at the limit and with early stop
    * - ``robust_backpressure``
      - Heavy input gaps and output backpressure
+   * - ``output_beat_stall``
+     - One beat refused for 400 to 6000 cycles (the last, the first and a
+       middle one), also while the next job waits for output. ``LEVEL`` is
+       read throughout and never shows more completions than packets
+       received, and each completion is read only after its last beat.
    * - ``mixed_all_sizes``
      - Every one of the 188 sizes with every P of the build
    * - ``input_full_rate``
@@ -425,9 +430,15 @@ CI and are marked (long).
    * - Output stream and back-pressure
      - Output stream (interface)
      - Every decoding test, in particular ``robust_backpressure``,
-       ``mixed_random`` and ``uc2_bitexact``
+       ``output_beat_stall``, ``mixed_random`` and ``uc2_bitexact``, and the
+       ``dv/units/ext_output`` testbench
      - ``ceil(K/64)`` beats with ``sop``, tag and ``hard_tlast``, zero bits
-       past K, and a beat held stable while ``hard_tready`` is low.
+       past K, and a beat held stable while ``hard_tready`` is low. A job
+       completes only after its last beat was accepted, also when that beat
+       is held after the CRC result is in. The unit testbench holds the
+       first, a middle or the last beat with the CRC result arriving before,
+       during and after the stall, and checks that the finish follows the
+       last accepted beat and that no beat is lost or repeated.
    * - Job ring and completion FIFO
      - Job flow (interface)
      - ``reg_level_full``, ``reg_fifo_full_decoded``, ``mixed_random``, every

@@ -449,6 +449,7 @@ void Env::drive_inputs() {
 
   // output stream
   output_ready_ = chance(output_ready_probability_);
+  if (output_hold_ && !in_reset() && output_hold_()) output_ready_ = false;
   dut_->hard_tready = output_ready_;
 
   // APB

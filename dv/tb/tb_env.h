@@ -276,6 +276,8 @@ class Env {
   // stream agents
   void set_input_gaps(double probability) { input_gap_probability_ = probability; }
   void set_output_ready(double probability) { output_ready_probability_ = probability; }
+  void set_output_hold(std::function<bool()> hold) { output_hold_ = std::move(hold); }
+  int open_packet_beats() const { return packet_open_ ? int(current_packet_.words.size()) : 0; }
   bool input_idle() const { return input_queue_.empty(); }
   void clear_input() {
     input_queue_.clear();
@@ -409,6 +411,7 @@ class Env {
   // output stream
   double output_ready_probability_ = 1.0;
   bool output_ready_ = true;
+  std::function<bool()> output_hold_;  // true holds hard_tready low in the coming cycle
   bool sampled_hard_valid_ = false;
   uint64_t sampled_hard_data_ = 0;
   int sampled_hard_user_ = 0;

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <set>
 
+#include "Vhtd_turbo_decoder.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -239,6 +240,106 @@ HTD_TEST(robust_backpressure, 400000) {
   good_jobs(env, 8, 0);
   env.set_output_ready(0.6);
   good_jobs(env, 6, 50);
+  env.finish();
+}
+
+namespace {
+
+struct OutputStall {
+  int first_k;
+  int second_k;  // 0 for a lone job
+  int beat;      // beat of the first packet that is held, -1 for its last
+  int cycles;
+  bool crc_stop;  // CRC decides after the first half
+};
+
+}  // namespace
+
+HTD_TEST(output_beat_stall, 400000) {
+  begin(env);
+  env.set_polling(false);
+  const OutputStall stalls[] = {
+      {1056, 0, -1, 400, true},  {40, 0, -1, 400, true},   {6144, 0, -1, 2000, false},
+      {1056, 0, 0, 400, true},   {1056, 0, 8, 400, true},  {1056, 512, -1, 4000, true},
+      {40, 6144, -1, 6000, true},
+  };
+  int tag = 0;
+  for (const OutputStall& stall : stalls) {
+    std::vector<JobPtr> jobs;
+    for (const int k : {stall.first_k, stall.second_k}) {
+      if (k == 0) continue;
+      Descriptor desc = make_desc(env, k, tag++);
+      desc.iter_m1 = stall.crc_stop ? 3 : 0;
+      desc.stop_crc = stall.crc_stop;
+      jobs.push_back(saturated_job(env, desc));
+    }
+    const std::string name = "K " + std::to_string(stall.first_k) + " beat " +
+                             std::to_string(stall.beat) + (stall.second_k ? " with a second job" : "");
+
+    // Live CRC result of a natural half is known when the buffer closes
+    if (stall.crc_stop) {
+      const auto& model = jobs.front()->model;
+      env.check(model.stop_reason == htd_model::STOP_CRC && model.halves % 2 == 1,
+                name + ": model does not stop by CRC after a natural half");
+    }
+
+    // Hold one beat of the first packet
+    const int beats = ceil_div(stall.first_k, 64);
+    const int held_beat = stall.beat < 0 ? beats - 1 : stall.beat;
+    const size_t packets_before = env.hard_packets().size();
+    int hold_left = stall.cycles;
+    int held = 0;
+    int held_last = 0;
+    env.set_output_hold([&] {
+      Vhtd_turbo_decoder* dut = env.dut();
+      if (hold_left == 0 || !dut->hard_tvalid || env.hard_packets().size() != packets_before ||
+          env.open_packet_beats() != held_beat) {
+        return false;
+      }
+      --hold_left;
+      ++held;
+      if (dut->hard_tlast) ++held_last;
+      return true;
+    });
+    for (const auto& job : jobs) env.submit(job);
+
+    // Completions in the FIFO never outnumber the packets received
+    size_t popped = 0;
+    int level_reads = 0;
+    while (popped < jobs.size()) {
+      const Env::ApbResult level = env.apb_read(REG_LEVEL);
+      ++level_reads;
+      size_t received = 0;
+      for (size_t i = packets_before; i < env.hard_packets().size(); ++i) {
+        if (env.hard_packets()[i].last_cycle <= level.cycle) ++received;
+      }
+      const size_t waiting = (level.data >> 8) & 0x1F;
+      if (popped + waiting > received) {
+        env.error(name + ": LEVEL shows " + std::to_string(waiting) + " completions at cycle " +
+                  std::to_string(level.cycle) + " with " + std::to_string(popped) +
+                  " read and " + std::to_string(received) + " packets received, " +
+                  std::to_string(hold_left) + " held cycles to go");
+        break;
+      }
+      for (size_t i = 0; i < waiting; ++i, ++popped) env.pop_completion();
+    }
+    env.set_output_hold(nullptr);
+    if (popped < jobs.size()) break;
+
+    env.check(held == stall.cycles && held_last == (held_beat == beats - 1 ? held : 0),
+              name + ": beat held " + std::to_string(held) + " cycles, " +
+                  std::to_string(held_last) + " of them with hard_tlast");
+    env.check(level_reads > stall.cycles / 8, name + ": only " + std::to_string(level_reads) +
+                                                  " LEVEL reads");
+    for (const auto& job : jobs) {
+      env.check(job->completed && job->output_seen &&
+                    job->completion_cycle > job->output_last_cycle,
+                name + ": job " + std::to_string(job->id) + " completion read at cycle " +
+                    std::to_string(job->completion_cycle) + ", packet ended at cycle " +
+                    std::to_string(job->output_last_cycle));
+    }
+  }
+  env.set_polling(true);
   env.finish();
 }
 

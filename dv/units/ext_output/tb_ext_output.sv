@@ -22,6 +22,19 @@ module tb_ext_output;
     bit timed;  // first to last beat measured with full ready
   } job_t;
 
+  typedef enum int {
+    CRC_RANDOM,
+    CRC_AT_CLOSE,
+    CRC_IN_STALL,
+    CRC_AFTER_LAST
+  } crc_plan_e;
+
+  typedef struct {
+    int beats_seen;
+    longint finish_cycle;
+    longint last_beat_cycle;
+  } finish_record_t;
+
   // DUT PORTS
   logic clk;
   logic rst_n;
@@ -90,6 +103,18 @@ module tb_ext_output;
   bit crc_read_pending = 0;
   int crc_read_buffer;
   int crc_read_addr;
+
+  // SCRIPTED STALLS AND CRC TIMING
+  crc_plan_e crc_plan = CRC_RANDOM;  // for jobs closed from now on
+  crc_plan_e job_crc_plan[NUM_HD_BUFS];
+  int stall_beat = -1;  // beat of the head job that is held
+  int stall_cycles = 0;
+  int stall_left = 0;
+  int stall_held = 0;  // cycles the beat was offered and refused
+  int stall_held_last = 0;  // of those, with hard_tlast
+  int stall_held_crc = 0;  // of those, with the job's CRC result in
+  int stall_held_next = 0;  // of those, with the other buffer waiting for output
+  finish_record_t finish_log[$];
 
   // DUT
   htd_ext_mem u_ext_mem (
@@ -491,14 +516,85 @@ module tb_ext_output;
     close_buffer(buffer, rec);
     job_queue.push_back(job);
     jobs_closed++;
+    job_crc_plan[buffer] = crc_plan;
     if (!aborted) begin
-      crc_due[buffer] = cycle + $urandom_range(200);
+      unique case (crc_plan)
+        CRC_RANDOM: crc_due[buffer] = cycle + $urandom_range(200);
+        CRC_AT_CLOSE: crc_due[buffer] = cycle;
+        default: crc_due[buffer] = -1;
+      endcase
       crc_due_pass[buffer] = job.crc_pass;
     end
   endtask
 
   task automatic wait_jobs_done();
     while (jobs_finished != jobs_closed) @(negedge clk);
+  endtask
+
+  // STALLED BEATS
+  // Jobs are closed back to back and one beat of the first is refused for the given cycles.
+  // A beat of -1 means the last one.
+  task automatic run_stalled_jobs(input int k_list[$], input int beat, input int cycles,
+                                  input crc_plan_e plan, input string name);
+    int beats;
+    int held_beat;
+    bit quiet;
+    finish_record_t record;
+
+    wait_jobs_done();
+    beats = (k_list[0] + BEAT_BITS - 1) / BEAT_BITS;
+    held_beat = (beat < 0) ? beats - 1 : beat;
+    finish_log.delete();
+    stall_beat = held_beat;
+    stall_cycles = cycles;
+    stall_left = cycles;
+    stall_held = 0;
+    stall_held_last = 0;
+    stall_held_crc = 0;
+    stall_held_next = 0;
+
+    // Later jobs have their CRC results at close
+    crc_plan = plan;
+    foreach (k_list[index]) begin
+      run_job(k_list[index], 1'b0, index % 3, 1'b0, 0);
+      crc_plan = CRC_AT_CLOSE;
+    end
+    crc_plan = CRC_RANDOM;
+    wait_jobs_done();
+    stall_left = 0;
+
+    // Stall placed as planned
+    check(stall_held == cycles && stall_held_last == ((held_beat == beats - 1) ? cycles : 0),
+          $sformatf("%s_held_%0d_cycles", name, stall_held));
+    unique case (plan)
+      CRC_AT_CLOSE: check(stall_held_crc == cycles, $sformatf("%s_crc_before_stall", name));
+      CRC_IN_STALL:
+      check(stall_held_crc > 0 && stall_held_crc < cycles, $sformatf(
+            "%s_crc_during_stall", name));
+      default: check(stall_held_crc == 0, $sformatf("%s_crc_after_stall", name));
+    endcase
+    if (k_list.size() > 1) begin
+      check(stall_held_next > 0, $sformatf("%s_next_job_waiting", name));
+    end
+
+    // Finish of every job after its own last beat
+    check(finish_log.size() == k_list.size(), $sformatf("%s_%0d_finishes", name, finish_log.size()));
+    foreach (k_list[index]) begin
+      if (finish_log.size() > 0) begin
+        record = finish_log.pop_front();
+        check(record.beats_seen == (k_list[index] + BEAT_BITS - 1) / BEAT_BITS
+              && record.last_beat_cycle >= 0 && record.finish_cycle > record.last_beat_cycle,
+              $sformatf("%s_job%0d_finish_after_last_beat", name, index));
+      end
+    end
+
+    // No beat left over
+    quiet = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      if (hard_tvalid) quiet = 1'b0;
+    end
+    check(quiet, $sformatf("%s_no_extra_beat", name));
   endtask
 
   // CRC RESULT DRIVER
@@ -547,6 +643,21 @@ module tb_ext_output;
       end
     end
     hard_tready = ($urandom_range(99) < ready_percent);
+
+    // Scripted stall of the head job
+    if (rst_n && stall_left > 0 && hard_tvalid && beat_index == stall_beat
+        && job_queue.size() > 0) begin
+      automatic int buffer = job_queue[0].buffer;
+      if (stall_held == 0 && job_crc_plan[buffer] == CRC_IN_STALL) begin
+        crc_due[buffer] = cycle + stall_cycles / 2;
+      end
+      if (hard_tlast) stall_held_last++;
+      if (crc_out_valid[buffer]) stall_held_crc++;
+      if (ext_buf_state[buffer ^ 1] == HD_OUTPUT) stall_held_next++;
+      stall_held++;
+      stall_left--;
+      hard_tready = 1'b0;
+    end
   end
 
   // OUTPUT MONITOR
@@ -575,6 +686,9 @@ module tb_ext_output;
         if (hard_tuser !== {beat_index == 0, tag_t'(job.tag)}) job_errors++;
         if (hard_tlast !== (beat_index == beats - 1)) job_errors++;
         if (job.aborted) job_errors++;
+        if (beat_index == beats - 1 && job_crc_plan[job.buffer] == CRC_AFTER_LAST) begin
+          crc_due[job.buffer] = cycle + 4;
+        end
         beat_index++;
       end
     end
@@ -588,6 +702,7 @@ module tb_ext_output;
         automatic int beats = job.aborted ? 0 : (job.k + BEAT_BITS - 1) / BEAT_BITS;
         automatic string name;
         if (beat_index != beats) job_errors++;
+        finish_log.push_back('{beat_index, cycle, beats > 0 ? last_beat_cycle : -1});
         if (output_regs_finish.slot !== slot_t'(job.slot)) job_errors++;
         if (output_regs_finish.status !== (job.aborted ? STATUS_ABORTED : STATUS_OK)) job_errors++;
         if (output_regs_finish.halves !== half_count_t'(job.halves)) job_errors++;
@@ -646,6 +761,27 @@ module tb_ext_output;
     wait_jobs_done();
     run_job(2112, 1'b0, 2, 1'b1, 0);
     wait_jobs_done();
+
+    // Single held beats, full ready otherwise
+    run_stalled_jobs('{1056}, -1, 12, CRC_AT_CLOSE, "stall_last_crc_before");
+    run_stalled_jobs('{1056}, -1, 12, CRC_IN_STALL, "stall_last_crc_during");
+    run_stalled_jobs('{1056}, -1, 12, CRC_AFTER_LAST, "stall_last_crc_after");
+    run_stalled_jobs('{1056}, -1, 2, CRC_AT_CLOSE, "stall_last_2_crc_before");
+    run_stalled_jobs('{1056}, -1, 1, CRC_AT_CLOSE, "stall_last_1_crc_before");
+    run_stalled_jobs('{6144}, -1, 40, CRC_AT_CLOSE, "stall_last_k6144_crc_before");
+    run_stalled_jobs('{40}, 0, 12, CRC_AT_CLOSE, "stall_single_crc_before");
+    run_stalled_jobs('{40}, 0, 12, CRC_IN_STALL, "stall_single_crc_during");
+    run_stalled_jobs('{40}, 0, 12, CRC_AFTER_LAST, "stall_single_crc_after");
+    run_stalled_jobs('{1056}, 0, 12, CRC_AT_CLOSE, "stall_first_crc_before");
+    run_stalled_jobs('{1056}, 0, 12, CRC_IN_STALL, "stall_first_crc_during");
+    run_stalled_jobs('{1056}, 0, 12, CRC_AFTER_LAST, "stall_first_crc_after");
+    run_stalled_jobs('{1056}, 8, 12, CRC_AT_CLOSE, "stall_middle_crc_before");
+    run_stalled_jobs('{1056}, 8, 12, CRC_IN_STALL, "stall_middle_crc_during");
+    run_stalled_jobs('{1056}, 8, 12, CRC_AFTER_LAST, "stall_middle_crc_after");
+
+    // Last beat held while the next job waits in the other buffer
+    run_stalled_jobs('{1056, 520}, -1, 300, CRC_AT_CLOSE, "stall_last_next_waiting");
+    run_stalled_jobs('{40, 1056}, -1, 300, CRC_IN_STALL, "stall_single_next_waiting");
 
     // Random ready and second-pass reads, jobs overlapped
     ready_percent = 70;
