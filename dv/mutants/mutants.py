@@ -236,6 +236,11 @@ depth 5
 """
 
 
+# A package holds no logic of its own, so its mutants are proved on the unit that contains every
+# user of the changed function.
+PROOF_TOPS = {"rtl/htd_siso_pkg.sv": "htd_siso_array"}
+
+
 def prove(args):
     """Runs eqy between the design and one mutant at NUM_SISO=4, WINDOW_LEN=16."""
     row = next(row for row in read_table() if row["id"] == args.id)
@@ -247,6 +252,9 @@ def prove(args):
     with open(path) as handle:
         lines = handle.readlines()
     index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        print(f"{row['id']} equivalence not proved: its line is gone from {row['file']}")
+        return 1
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
@@ -256,7 +264,7 @@ def prove(args):
             entries = [os.path.join(work, side, entry.strip()) for entry in handle if entry.strip()]
         with open(listing, "w") as handle:
             handle.write("\n".join(entries) + "\n")
-    top = os.path.splitext(os.path.basename(row["file"]))[0]
+    top = PROOF_TOPS.get(row["file"], os.path.splitext(os.path.basename(row["file"]))[0])
     config = os.path.join(work, "mutant.eqy")
     with open(config, "w") as handle:
         handle.write(EQY_TEMPLATE.format(gold=os.path.join(work, "gold"),
