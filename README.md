@@ -273,6 +273,20 @@ on the blocks without a report. What happened to the others:
   reaches more than 55.12 ps after the edge. `htd_crc` took 1,993 hold
   buffers (3,820 with zero minimum delays), the 768 x 60 extrinsic RAM 995,
   and the loader's clock arrives 328 ps to 530 ps after the edge.
+- The next-job configuration is computed from the job ring's descriptor in
+  one cycle (a 16-to-1 descriptor select, the choice of P from K, a shift and
+  a subtract) and leaves `htd_iter_ctrl` as `ctrl_next_cfg` for the CRC setup
+  and the loader's walker, which add their own logic in the same cycle. The
+  block layouts time it with 10% of the period on the ring inputs, because
+  `htd_regs` drives them from flops, and it missed setup by 26.3 ps when 40%
+  was budgeted. Computing P, the segment length and the last step once at
+  push and storing them with the slot would leave only a select from flops.
+- Two rules of the interface specification are not given to the cycle, so
+  their tests pin only part of the outcome: the cycle of the input error that
+  a later job's packet causes (`abort_at_input_error` checks the abort up to
+  the cycle the beat is taken), and the cycle of a completion entering the
+  FIFO against a `STAT_CLEAR` write (`stat_clear_at_completion` leaves one
+  access cycle open).
 - A tag aborted while its job is queued stays reserved until its stale packet
   is dropped or a later job's packet loads. When the stale packet was dropped
   before the loader reached the aborted job, the reservation starts after it
