@@ -843,7 +843,7 @@ Results
 -------
 
 The figures below were measured by ``make -C dv/coverage coverage`` in the
-default build (S=16, W=32, LLR_WIDTH=6) over the 71 tests of
+default build (S=16, W=32, LLR_WIDTH=6) over the 78 tests of
 ``dv/tb/tests.txt``. Files not listed are at 100 % line and branch coverage.
 
 .. list-table::
@@ -862,14 +862,14 @@ default build (S=16, W=32, LLR_WIDTH=6) over the 71 tests of
      - 16/17 (94.1 %)
      - 13/14 (92.9 %)
    * - Total
-     - 455/457 (99.6 %)
+     - 450/452 (99.6 %)
      - 591/594 (99.5 %)
 
 Three line points are excluded, the ``default`` arms of the state machines in
 ``htd_crc_second_pass``, ``htd_iter_ctrl`` and ``htd_output``. Every one of
 the 35 cover points was hit. The least hit were ``cp_iterations_7`` (12),
-``cp_acq_flush`` (18), ``cp_completion_fifo_full`` (19) and
-``cp_status_input_error`` (22).
+``cp_acq_flush`` (18), ``cp_iterations_8`` (23) and
+``cp_status_input_error`` (24).
 
 Each uncovered point is a path that the current timing never takes, or an arm
 that the tool does not count.
@@ -885,7 +885,7 @@ that the tool does not count.
        pending
      - Not reached in any test. The CRC result never came later than the
        half-done pulse.
-   * - ``htd_siso.sv`` 75 to 78, ``htd_siso_llr.sv`` 77 to 80
+   * - ``htd_siso.sv`` 75 to 78, ``htd_siso_llr.sv`` 79 to 82
      - Saturation arms that end in ``return``
      - Not counted by Verilator
 

@@ -113,25 +113,28 @@ figure names the make target that measured it.
 | Half period, K=6144, from one half start to the next, within and across jobs | at most 232 cycles (192 plus 40 of overhead) | 231 cycles (gap of 39 cycles after the 192 issue cycles) | `make test-long`, also `make test` on 12 blocks |
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` |
-| Full top-level list (71 tests) at the eight further builds below | pass | 71 of 71 at each build | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
+| Full top-level list (78 tests) at the default build | pass | 78 of 78 | `make test` |
+| Top-level list at the eight further builds below | pass | 71 of 71 at each build, with the list as it was before the seven newest tests and on the RTL before the register fields were named and the acquisition control flops were reset. Not run on this RTL | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
 | Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24 | `soak_random +jobs=600 +seed=N` on the `make test-top` binary |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default) | `make perf` |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` |
-| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (455/457), 99.5% branches (591/594), 35 of 35 cover points, over the 71 tests | `make coverage` |
-| Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 proved equivalent with eqy (M26, M28, M32) | `make mutants` |
-| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,827 cells, 71,285 flops, 191 macros, worst setup slack +161.4 ps | `make synth` |
-| Synthesis at S=4, same | 2604 ps | 278,541 cells, 33,418 flops, 37 macros, worst setup slack +176.3 ps | `make synth NUM_SISO=4` |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 13 blocks met, 5 of them on the constraints of this release (`htd_reset_sync`, `htd_qpp_agu`, `htd_output`, the 768 x 60 RAM, `htd_crc`) and 5 on the earlier ones with zero minimum input delays; `htd_siso` has no layout of this RTL, `htd_llr_loader` ran out of memory in detailed routing, and the shared part of `htd_siso_array` has no layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
+| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (450/452), 99.5% branches (591/594), 35 of 35 cover points, over the 78 tests | `make coverage` |
+| Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32). The eqy proof of M32 holds for this RTL, and those of M26 and M28 ran on earlier RTL (`dv/mutants/equivalent.txt`) | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` |
+| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,827 cells, 71,285 flops, 191 macros, worst setup slack +161.4 ps, on the RTL before the register fields were named and the acquisition control flops were reset, not run on this RTL | `make synth` |
+| Synthesis at S=4, same | 2604 ps | 278,610 cells, 33,418 flops, 37 macros, worst setup slack +152.0 ps | `make synth NUM_SISO=4` |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 7 of 13 blocks met on the RTL and constraints of this release (`htd_reset_sync`, `htd_iter_ctrl`, `htd_qpp_agu`, `htd_ext_mem`, the 768 x 60 RAM and `htd_output`, and `htd_crc` in an earlier run). `htd_llr_loader` missed setup at WC by 33.9 ps after global routing in its second attempt. The 24 x 128 RAM met only on the earlier constraints, and `htd_regs`, `htd_perm_net`, `htd_siso` and the shared part of `htd_siso_array` have no finished layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` |
 
-The gate-level figures and the synthesis figures are from netlists of the RTL
-of this release. CI runs the full top-level list at the default build, the
-subset of `dv/tb/tests_params.txt` at (4, 16, 5) and (8, 64, 8) (`make
-test-params`), and the decode tests on the macro models at (4, 32, 6) and (8,
-64, 8) (`make test-macros`). Lint covers the builds (S, W, LLR_WIDTH) = (4,
-16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6), (16, 64, 5), (4, 32,
-8) and (16, 32, 8), and the full list was run at each of them outside CI.
+The S=4 synthesis and gate-level figures are from the netlist of this
+release's RTL. The S=16 synthesis, the soak seeds and the runs at the further
+builds are from the RTL before the register fields were named and the
+acquisition control flops were reset, and were not run again. CI runs the full top-level
+list at the default build, the subset of `dv/tb/tests_params.txt` at (4, 16,
+5) and (8, 64, 8) (`make test-params`), and the decode tests on the macro
+models at (4, 32, 6) and (8, 64, 8) (`make test-macros`). Lint covers the
+builds (S, W, LLR_WIDTH) = (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6),
+(8, 32, 6), (16, 64, 5), (4, 32, 8) and (16, 32, 8).
 `make test-long`, `make perf`, the soak seeds, synthesis, layout and the
 gate-level targets run outside CI. Throughput limits apply to the default
 build.
@@ -142,8 +145,10 @@ Flops and macros come from `make synth`, which flattens the design, so its
 combinational cells carry no unit name. Cells come from synthesis of each unit
 as a block (`make pnr BLOCK=<unit> PNR_STEP=synth`, with `PNR_NUM_SISO=16` for
 the default build), where no logic is optimized across unit boundaries, so
-they add up to more than the flattened design (898,092 against 669,827 at
-S=16, 332,826 against 278,541 at S=4). The SISO array is its shared part plus
+they add up to more than the flattened design (897,833 against 669,827 at
+S=16, 332,993 against 278,610 at S=4). The S=16 cells of the SISO array's
+shared part, and the S=16 flops and macros, are from the RTL before the
+acquisition control flops were reset. The SISO array is its shared part plus
 S lanes, and `htd_ext_mem` its shared part plus two extrinsic RAMs and four
 hard-decision buffers. The flattened netlist has 10 (S=16) and 14 (S=4) flops
 whose names carry no unit, the three of the reset synchronizer among them.
@@ -157,9 +162,9 @@ whose names carry no unit, the three of the reset synchronizer among them.
 | `htd_output` | 6,784 | 641 | 0 | 5,195 | 637 | 0 |
 | `htd_perm_net` | 41,841 | 5,620 | 3 | 15,983 | 3,058 | 0 |
 | `htd_qpp_agu` | 4,348 | 580 | 0 | 2,865 | 281 | 0 |
-| `htd_regs` | 13,094 | 2,343 | 0 | 12,982 | 2,343 | 0 |
+| `htd_regs` | 12,835 | 2,343 | 0 | 12,843 | 2,343 | 0 |
 | `htd_reset_sync` | 8 | - | 0 | 8 | - | 0 |
-| `htd_siso_array` | 600,981 | 34,555 | 76 | 152,664 | 8,759 | 17 |
+| `htd_siso_array` | 600,981 | 34,555 | 76 | 152,970 | 8,759 | 17 |
 | one `htd_siso` lane | 34,233 | 1,912 | 3 | 34,233 | 1,912 | 3 |
 
 ### Layout
@@ -193,77 +198,72 @@ a zero minimum delay.
 The cells of a laid-out block are those of its final layout, hold buffers
 included and fill and tap cells left out. Peak memory is the largest resident
 memory of one step of the flow, which `make pnr-report` reads from the flow
-logs, with one block laid out at a time on four cores. Rows marked "earlier
-constraints" are from layouts with a zero minimum delay on every input, and
-those of `htd_siso` and `htd_siso_array` also from the earlier RTL of the
-SISO. All other rows are from the constraints above.
+logs. The blocks were laid out on four cores each, several at a time. Every
+row marked "met" below is from the RTL of this release and the constraints
+above, unless it says otherwise.
 
 | Block | Cells | Area (um^2) | Routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | Reset recovery / removal (ps) | Peak memory (GiB) | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `htd_reset_sync` | 21 | 2.4 | all | 0 | +1345.1 / +15.1 | +1462.5 / +4.3 | +1528.7 / +4.3 | 0.92 | met |
-| `htd_regs` | 15,465 | 2049.4 | all | 0 | +34.4 / +12.5 | +297.8 / +6.0 | +975.1 / +33.9 | not recorded | met, earlier constraints |
-| `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis |  |  |  |  |  |  | 16.43 when killed | not finished, killed for lack of memory in detailed routing |
-| `htd_iter_ctrl` | 5,508 | 505.6 | all | 0 | +52.6 / +45.8 | +308.0 / +7.6 | +1251.0 / +13.2 | not recorded | met, second attempt, earlier constraints |
-| `htd_qpp_agu` | 2,967 | 389.3 | all | 0 | +1007.7 / +9.2 | +1319.4 / +14.6 | +1369.4 / +14.6 | 2.12 | met |
-| `htd_perm_net` | 18,787 | 2521.3 | all | 0 | +835.6 / +90.0 | +1196.0 / +38.5 | +1397.9 / +43.7 | not recorded | met, earlier constraints |
-| `htd_siso` (3 `fakeregfile_32x46`) | 29,391 | 3809.7 | all | 0 | +2.6 / +52.6 | +834.2 / -8.7 | no reset | not recorded | hold missed at BC, earlier constraints and RTL |
-| `htd_siso_array` without its lanes (5 macros) | 14,244 at synthesis |  |  |  |  |  |  | 6.9 GB when stopped | not finished, earlier constraints and RTL |
-| `htd_ext_mem` without its RAMs | 3,717 | 330.0 | all | 0 | +140.1 / +13.0 | +320.5 / +6.3 | +1261.3 / +16.1 | not recorded | met, earlier constraints |
-| `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | not recorded | met, earlier constraints |
-| `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 2,001 | 1846.6 | all | 0 | +756.2 / +72.2 | +1121.8 / +24.0 | no reset | 2.66 | met, second attempt, macros placed by `syn/macros_ram_768x60.tcl` |
-| `htd_crc` | 19,810 | 2680.4 | all | 0 | +901.3 / +49.7 | +1244.5 / +36.3 | +1235.6 / +39.1 | 6.84 | met |
-| `htd_output` | 5,620 | 700.0 | all | 0 | +1093.7 / +10.6 | +1356.7 / +7.4 | +1438.0 / +13.7 | 3.04 | met |
+| `htd_regs` | 12,843 at synthesis |  |  |  |  |  |  |  | not finished, stopped in detailed routing for memory |
+| `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis |  |  |  | -33.9 / +1.9 after global routing |  |  |  | setup missed at WC, second attempt, not detail-routed |
+| `htd_iter_ctrl` | 5,454 | 501.6 | all | 0 | +131.1 / +13.3 | +348.4 / +13.2 | +1247.8 / +13.2 | 3.17 | met |
+| `htd_qpp_agu` | 2,967 | 389.3 | all | 0 | +1007.7 / +9.2 | +1319.4 / +14.6 | +1369.4 / +14.6 | 2.34 | met |
+| `htd_perm_net` | 15,983 at synthesis |  |  |  |  |  |  |  | not finished, stopped in detailed routing for memory |
+| `htd_siso` (3 `fakeregfile_64x64`) | 34,233 at synthesis |  |  |  |  |  |  |  | not finished, stopped in global routing for memory |
+| `htd_siso_array` without its lanes (5 `fakeregfile_128x64`) | 16,038 at synthesis |  |  |  |  |  |  |  | not finished, stopped in global routing for memory |
+| `htd_ext_mem` without its RAMs | 2,963 | 275.1 | all | 0 | +141.9 / +7.7 | +323.3 / +16.1 | +1262.2 / +16.1 | 2.98 | met |
+| `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | not recorded | met on the earlier constraints, not run on these |
+| `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 2,001 | 1846.6 | all | 0 | +756.2 / +72.2 | +1121.8 / +24.0 | no reset | 2.63 | met, macros placed by `syn/macros_ram_768x60.tcl` |
+| `htd_crc` | 19,810 | 2680.4 | all | 0 | +901.3 / +49.7 | +1244.5 / +36.3 | +1235.6 / +39.1 | 6.84 | met on this RTL and these constraints in an earlier run whose reports are not kept, a second run was stopped in placement |
+| `htd_output` | 5,620 | 700.0 | all | 0 | +1093.7 / +10.6 | +1356.7 / +7.4 | +1438.0 / +13.7 | 3.02 | met |
 
-`make pnr-report` gives the rows of the laid-out blocks and fails, as it must,
-on the blocks without a report. What happened to the others:
+`make pnr-report` reads the six blocks that met in this table's runs and
+fails, as it must, on the others. What happened to them:
 
-- `htd_siso` missed hold at the fast corner on 17 endpoints by up to 8.7 ps
-  after routing, the worst on the write data of its register files, which
-  have a 50 ps hold time. A second attempt with a 20 ps hold repair margin
-  (`HOLD_SLACK_MARGIN` in `syn/config.mk`) was stopped in detailed routing to
-  leave memory to the blocks routing beside it, and has no result.
-- `htd_llr_loader` was laid out alone on the constraints above and met
-  timing at global routing (worst setup slack +60.3 ps), with its clock
-  reaching the registers 328 ps to 530 ps after the edge at the fast corner
-  on its 257 um die. Its detailed routing grew to 16,305 MB at 20% of the first
-  pass and was stopped by the kernel at 16.43 GiB, when the machine ran out
-  of memory. It was not run again, because a second run would need the same
-  memory and leave none to the other users of the machine.
-- The shared part of `htd_siso_array` was stopped by the kernel in detailed
-  routing at 6.9 GB on the earlier constraints, while other blocks ran, and
-  has not been run again.
-- The 768 x 60 extrinsic RAM failed twice on the earlier constraints before
-  routing: at 40% utilization the macro placer found no arrangement of its
-  six macros, and at 20% the hold repair at clock tree synthesis reached its
-  buffer limit. On the constraints above it failed once more at clock tree
-  synthesis, with the hold repair stopped at its limit of 1,036 buffers and
-  -105 ps of hold slack left. The macro placer had split the six register
-  files into two rows, and each clock leaf spanned both, so the clock reached
-  the macros 180 ps after the edge. In the second attempt they are placed in
-  one row (`syn/macros_ram_768x60.tcl`), the hold repair may use up to 100% of
-  the instances, and it met with 995 hold buffers.
-- `htd_regs`, `htd_iter_ctrl`, `htd_ext_mem` without its RAMs, the 24 x 128
-  hard-decision RAM and `htd_perm_net` were not laid out on the constraints
-  above for lack of time, and their rows are from the earlier constraints.
-- On the earlier constraints, `htd_iter_ctrl` missed setup at the slow
-  corner by 26.3 ps in its first attempt, on the path from the job ring's descriptors through the next-job
-  configuration to `ctrl_next_cfg`, which crossed the block with 40% of the
-  period budgeted on each side. Its second attempt used the 10% budget of the
-  ring inputs. `htd_crc` met in its second attempt, after more hold buffers
-  were allowed. On the constraints above, `htd_crc` met in its first attempt.
+- `htd_llr_loader` met setup at global routing in its first attempt on this
+  RTL and these constraints, and was stopped by the kernel at 16.4 GiB in
+  detailed routing. In the second attempt, the repair after global routing
+  left 39 endpoints at the outputs `loader_siso_tail` with a worst setup
+  slack of -33.9 ps at WC. Those outputs are a 2-to-1 select of the tail
+  registers, so the miss is the block's late clock (328 ps to 530 ps at BC on
+  its 257 um die, which the eight macros set) and the wire to the pins,
+  against the 40% output budget. Detailed routing was not run. Registering
+  the select at the output, or placing the tail registers and their pins
+  together, would recover it.
+- `htd_siso` and the shared part of `htd_siso_array` were laid out beside
+  six other blocks and stopped in global routing when the machine ran out of
+  memory. Neither has a layout of this RTL. The earlier lane (three
+  `fakeregfile_32x46`, no acquisition) missed hold at BC by 8.7 ps on the
+  earlier constraints.
+- `htd_regs` and `htd_perm_net` were stopped in detailed routing for the same
+  reason. On the earlier constraints, with zero minimum input delays, both
+  met (`htd_regs` on the RTL before its register fields were named, +34.4 ps
+  setup at WC, `htd_perm_net` on this RTL, +835.6 ps).
+- `htd_crc` met on this RTL and these constraints in an earlier run (1,993
+  hold buffers). Its reports were not kept, and the second run was stopped.
+- The 24 x 128 hard-decision RAM met on the earlier constraints and was not
+  run on these.
+- The 768 x 60 extrinsic RAM needs its macros in one row
+  (`syn/macros_ram_768x60.tcl`), because the macro placer's two rows put
+  180 ps of clock latency on them, and a hold-buffer limit of 100%, because
+  its inputs go straight to the write ports of six register files with a
+  50 ps hold time. It met on the first run of this configuration.
+- `htd_iter_ctrl` missed setup by 26.3 ps on the earlier constraints with 40%
+  of the period budgeted on the job ring inputs, on the path through the
+  next-job configuration to `ctrl_next_cfg`. With the 10% budget of those
+  inputs it met.
 
 ## Known issues
 
 - The layout of the S=4 build is incomplete (`make pnr`, table under
-  Layout). 10 of its 13 blocks met every criterion, but only 5 of them on the
-  constraints of this release, which give unit data inputs a minimum delay of
-  55.12 ps. The other 5 were laid out on the earlier constraints with zero
-  minimum input delays and have not been re-run. `htd_siso` has no layout of
-  the lane with the acquisition (the earlier lane missed hold at the fast
-  corner by 8.7 ps). `htd_llr_loader`, laid out alone, met timing at global
-  routing and was stopped by the kernel at 16.4 GiB in detailed routing while
-  simulations ran beside it. The shared part of `htd_siso_array` has no
-  layout.
+  Layout). 7 of its 13 blocks met every criterion on the RTL and constraints
+  of this release. `htd_llr_loader` missed setup at WC by 33.9 ps on its
+  `loader_siso_tail` outputs after global routing in its second attempt.
+  `htd_siso`, the shared part of `htd_siso_array`, `htd_regs` and
+  `htd_perm_net` were stopped in global or detailed routing to free memory,
+  and the 24 x 128 hard-decision RAM met only on the earlier constraints
+  with zero minimum input delays.
 - Each layout block is timed with budgets on its ports, and the assembled
   units have not been timed together after layout. The minimum delay of the
   unit inputs assumes that the clock reaches the clock pin of every unit at
@@ -299,5 +299,7 @@ Every feature of the specification is built and tested at the top level (the
 table "Features and their tests" in `doc/verification.rst`), and the
 known-issues list holds no data corruption and no hang. The coding loss meets
 its target at both sizes and both seeds. The release is not named 1.0,
-because the layout of the S=4 build is incomplete and its blocks have not all
-been laid out on the final RTL and constraints (table under Layout).
+because the layout of the S=4 build is incomplete: `htd_llr_loader` misses
+setup at WC, and `htd_siso`, the shared part of `htd_siso_array`, `htd_regs`,
+`htd_perm_net` and the 24 x 128 RAM have no passing layout of this RTL on
+these constraints (table under Layout).
