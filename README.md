@@ -188,7 +188,8 @@ fast corner:
   sequential cells)
 - 22.90 ps, the earliest clock arrival in `htd_reset_sync` (column
   `clk_bc_min` of `make pnr-report`), the smallest of the blocks whose flops
-  drive other units (60.12 ps in `htd_qpp_agu`, 65.98 ps in `htd_output`)
+  drive other units (53.73 ps in `htd_ext_mem`, 53.95 ps in
+  `htd_iter_ctrl`, 60.12 ps in `htd_qpp_agu`, 65.98 ps in `htd_output`)
 
 The decoder's own inputs (APB, LLR stream and `hard_tready`) are driven from
 outside the IP and keep a zero minimum delay, and so do the outputs. `rst_n`
