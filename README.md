@@ -255,6 +255,28 @@ fails, as it must, on the others. What happened to them:
   next-job configuration to `ctrl_next_cfg`. With the 10% budget of those
   inputs it met.
 
+The port budgets alone do not make a connection between two blocks fit one
+period, so `make pnr-interfaces` times every such connection after layout.
+For each final layout, `syn/pnr_interfaces.tcl` writes the latest arrival at
+every output at WC and the earliest at BC, and for every input the latest and
+earliest arrival that all paths from it still meet (its required times at WC
+and BC). `syn/pnr_interfaces.py` takes the connections between block ports
+from the RTL of the S=4 build, read by Yosys with every block as a black box,
+and checks setup and hold on each of them. It fails on a block without a final
+layout or port report, a line it cannot parse, an instance pin that is not a
+port of its layout or the reverse, logic between blocks, or a negative margin.
+Connections from a constant output or to an input that reaches no endpoint
+are counted as untimed. `PNR_WORK` points the target at another layout tree.
+The check assumes that:
+
+- the wire between two blocks has no delay, and each input sees the driving
+  cell of `syn/constraint.sdc`
+- the clock reaches the clock pin of every block at the same time
+- an input with a path to an output of its own block is held to its own input
+  delays, because the arrival at that output was timed from them
+- one layout stands for every instance with the same parameters (one
+  `htd_siso` for the four lanes, one RAM layout for each size)
+
 ## Known issues
 
 - The layout of the S=4 build is incomplete (`make pnr`, table under
