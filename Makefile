@@ -118,8 +118,8 @@ synth:
 	NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) NUM_CORES=4 syn/run_synth.sh
 
 # Layout of the S=4 build, one block at a time. PNR_STEP=synth stops after synthesis, and
-# BLOCK_PARAMS gives the parameters of a RAM block (DEPTH 24 WIDTH 128). PNR_NUM_SISO=16 with
-# PNR_STEP=synth gives the cells of a unit of the default build.
+# BLOCK_PARAMS gives the parameters of a block laid out with other than its defaults (NUM_PORTS 2,
+# DEPTH 24 WIDTH 128). PNR_NUM_SISO=16 with PNR_STEP=synth gives the cells of a unit of the default build.
 BLOCK ?= htd_turbo_decoder
 PNR_STEP ?= finish
 PNR_NUM_SISO ?= 4
@@ -127,7 +127,7 @@ BLOCK_PARAMS ?=
 PNR_CONFIG := s$(PNR_NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH)
 space := $() $()
 PNR_NAME := $(BLOCK)$(if $(strip $(BLOCK_PARAMS)),_$(subst $(space),_,$(strip $(BLOCK_PARAMS))))
-PNR_BLOCKS ?= htd_reset_sync htd_regs htd_llr_loader htd_iter_ctrl htd_qpp_agu htd_perm_net \
+PNR_BLOCKS ?= htd_reset_sync_NUM_PORTS_2 htd_regs htd_llr_loader htd_iter_ctrl htd_qpp_agu htd_perm_net \
   htd_siso htd_siso_array \
   htd_ext_mem htd_ram_1r1w_DEPTH_24_WIDTH_128 htd_ram_1r1w_DEPTH_768_WIDTH_60 htd_crc htd_output
 PNR_FLOW := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -163,7 +163,7 @@ pnr-interfaces:
 	  TMPDIR=/tmp /usr/bin/time -o $(INTERFACE_WORK)/$$block.time -f "$$block: %e s, peak %M KB" \
 	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=1 \
 	    NUM_SISO=$(PNR_NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) BLOCK=$$module \
-	    BLOCK_PARAMS="$$(echo $${block#$$module} | tr _ ' ')" WORK_HOME=$(INTERFACE_WORK) \
+	    DESIGN_NICKNAME=$$block WORK_HOME=$(INTERFACE_WORK) \
 	    run RUN_SCRIPT=$(CURDIR)/syn/pnr_interfaces.tcl RUN_LOG_NAME_STEM=htd_pnr_interfaces \
 	    > $(INTERFACE_WORK)/$$block.log 2>&1 || echo "$$block: port report failed"; \
 	  tail -n 1 $(INTERFACE_WORK)/$$block.time; \

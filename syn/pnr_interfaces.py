@@ -15,8 +15,10 @@ VARIANT = re.compile(r"^s(\d+)_w(\d+)_l(\d+)$")
 # Units laid out as a shared part and the instances cut out of it (syn/config.mk).
 CUT_MODULES = {"htd_siso_array": "htd_siso", "htd_ext_mem": "htd_ram_1r1w"}
 
-# One layout stands for every instance with the same parameters.
-CUT_LAYOUTS = [
+# One layout stands for every instance with the same parameters, and a block laid out with
+# other than its default parameters carries them in its name.
+LAYOUTS = [
+    (re.compile(r"^u_reset_sync$"), "htd_reset_sync_NUM_PORTS_2"),
     (re.compile(r"^u_siso_array\.g_lane\[\d+\]\.u_siso$"), "htd_siso"),
     (re.compile(r"^u_ext_mem\.g_hd_buf\[\d+\]\.u_hd_ram_(even|odd)$"),
      "htd_ram_1r1w_DEPTH_24_WIDTH_128"),
@@ -103,7 +105,8 @@ def connectivity(modules):
         if module is None or (not module["attributes"].get("blackbox") and base not in CUT_MODULES):
             misfits.append(f"{name} ({cell['type']})")
             continue
-        layouts[name] = base
+        named = [layout for pattern, layout in LAYOUTS if pattern.match(name)]
+        layouts[name] = named[0] if named else base
         # Every block's clock pin is taken to see the same edge, so clock pins are no connection.
         for port, bits in cell["connections"].items():
             if port == "clk":
@@ -121,7 +124,7 @@ def connectivity(modules):
             if cut["type"].split("$")[0] != CUT_MODULES[base]:
                 continue
             path = f"{name}.{local}"
-            matches = [layout for pattern, layout in CUT_LAYOUTS if pattern.match(path)]
+            matches = [layout for pattern, layout in LAYOUTS if pattern.match(path)]
             if len(matches) != 1:
                 raise CheckError(f"no single layout for the cut instance {path}")
             layouts[path] = matches[0]
