@@ -42,4 +42,15 @@ void expect_abort(const JobPtr& job, bool may_decode);
 void expect_input_error(const JobPtr& job);
 int job_cycles(const Descriptor& desc);
 
+// BROKEN PACKETS
+struct PacketCut {
+  int beats = -1;     // beats kept from the start, every beat when negative
+  int tag_from = -1;  // first beat sent with `tag`, none when negative
+  int tag = 0;
+  int repeats = 0;    // copies of the final kept beat sent after it
+  bool last = true;   // llr_tlast on the final beat sent, clear on every other
+};
+int packet_beats(const Descriptor& desc);
+LlrPacket cut_packet(Env& env, const JobPtr& job, const PacketCut& cut);
+
 }  // namespace tb

@@ -86,4 +86,27 @@ int job_cycles(const Descriptor& desc) {
   return 2 * (desc.iter_m1 + 1) * (steps + 96) + 3 * ceil_div(desc.k, 32) + 1000;
 }
 
+int packet_beats(const Descriptor& desc) { return 3 * ceil_div(desc.k, kLlrsPerBeat) + 1; }
+
+LlrPacket cut_packet(Env& env, const JobPtr& job, const PacketCut& cut) {
+  LlrPacket packet = env.build_packet(*job, true);
+  if (int(packet.size()) != packet_beats(job->desc)) {
+    throw TestFailure("packet of " + std::to_string(packet.size()) + " beats at K=" +
+                      std::to_string(job->desc.k));
+  }
+  if (cut.beats == 0 || cut.beats > int(packet.size())) {
+    throw TestFailure("cut of " + std::to_string(cut.beats) + " beats from a packet of " +
+                      std::to_string(packet.size()));
+  }
+  if (cut.beats > 0) packet.resize(size_t(cut.beats));
+  if (cut.tag_from >= 0) {
+    for (size_t i = size_t(cut.tag_from); i < packet.size(); ++i) packet[i].tag = cut.tag;
+  }
+  const LlrBeat final_beat = packet.back();
+  packet.insert(packet.end(), size_t(cut.repeats), final_beat);
+  for (LlrBeat& beat : packet) beat.last = false;
+  packet.back().last = cut.last;
+  return packet;
+}
+
 }  // namespace tb
