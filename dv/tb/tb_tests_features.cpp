@@ -400,10 +400,9 @@ HTD_TEST(reg_stats_on_entry, 200000) {
   JobPtr broken = small_job(env, 4);
   expect_input_error(broken);
   env.push(broken);
-  LlrPacket packet = env.build_packet(*broken, true);
-  packet.resize(2);
-  packet.back().last = true;
-  env.send_beats(packet);
+  PacketCut cut;
+  cut.beats = 2;
+  env.send_beats(cut_packet(env, broken, cut));
   wait_level(4);
   expect_read(env, REG_STAT_JOBS_INPUT_ERROR, 1, "STAT_JOBS_INPUT_ERROR with the completion in the FIFO");
 
@@ -442,10 +441,9 @@ HTD_TEST(reset_clears_state, 400000) {
   JobPtr broken = small_job(env, 4);
   expect_input_error(broken);
   env.push(broken);
-  LlrPacket packet = env.build_packet(*broken, true);
-  packet.resize(3);
-  packet.back().last = true;
-  env.send_beats(packet);
+  PacketCut broken_cut;
+  broken_cut.beats = 3;
+  env.send_beats(cut_packet(env, broken, broken_cut));
   env.finish();
   env.abort(99);
 

@@ -513,10 +513,10 @@ HTD_TEST(frame_early_tlast, 300000) {
   int tag = 0;
   for (int variant = 0; variant < 3; ++variant) {
     JobPtr bad = small_job(env, tag++);
-    LlrPacket packet = env.build_packet(*bad, true);
-    size_t length = variant == 0 ? 1 : variant == 1 ? packet.size() / 2 : packet.size() - 1;
-    packet.resize(length);
-    packet.back().last = true;
+    const int beats = packet_beats(bad->desc);
+    PacketCut cut;
+    cut.beats = variant == 0 ? 1 : variant == 1 ? beats / 2 : beats - 1;
+    const LlrPacket packet = cut_packet(env, bad, cut);
     expect_input_error(bad);
     env.push(bad);
     env.send_beats(packet);

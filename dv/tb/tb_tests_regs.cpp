@@ -165,10 +165,9 @@ HTD_TEST(reg_readonly_writes, 300000) {
   JobPtr broken = awgn_job(env, make_desc(env, 40, tag++), 1.0);
   expect_input_error(broken);
   env.push(broken);
-  LlrPacket packet = env.build_packet(*broken, true);
-  packet.resize(2);
-  packet.back().last = true;
-  env.send_beats(packet);
+  PacketCut cut;
+  cut.beats = 2;
+  env.send_beats(cut_packet(env, broken, cut));
   env.finish();
   env.check(env.stat_jobs[JOB_OK] > 0 && env.stat_crc_pass > 0 && env.stat_halves > 0,
             "the decoded jobs left a statistics counter at zero");
@@ -507,10 +506,9 @@ HTD_TEST(reg_fifo_full_decoded, 400000) {
     env.push(waiting.back());
     if (i == broken_at) {
       expect_input_error(waiting.back());
-      LlrPacket packet = env.build_packet(*waiting.back(), true);
-      packet.resize(2);
-      packet.back().last = true;
-      env.send_beats(packet);
+      PacketCut cut;
+      cut.beats = 2;
+      env.send_beats(cut_packet(env, waiting.back(), cut));
     } else {
       env.send_packet(waiting.back());
     }
@@ -664,10 +662,9 @@ HTD_TEST(reg_stats, 400000) {
   broken->expect_status = JOB_INPUT_ERROR;
   broken->may_decode = false;
   env.push(broken);
-  LlrPacket packet = env.build_packet(*broken, true);
-  packet.resize(2);
-  packet.back().last = true;
-  env.send_beats(packet);
+  PacketCut cut;
+  cut.beats = 2;
+  env.send_beats(cut_packet(env, broken, cut));
   good_jobs(env, 2, tag);
   env.finish();
 
