@@ -465,8 +465,10 @@ struct SopCutPoint {
 SopCutPoint abort_at_cut(Env& env, const JobPtr& cut, const std::vector<JobPtr>& later,
                          int delay) {
   SopCutPoint point;
-  LlrPacket packet = env.build_packet(*cut, true);
-  packet.resize(kCutBeats);
+  PacketCut packet_cut;
+  packet_cut.beats = kCutBeats;
+  packet_cut.last = false;
+  const LlrPacket packet = cut_packet(env, cut, packet_cut);
   const uint64_t start = env.beats_accepted();
   int countdown = -1;
   bool posted = false;

@@ -179,9 +179,11 @@ HTD_TEST(frame_sop_ends_drop, 300000) {
   // drop of a packet for no waiting job
   JobPtr first = small_job(env, 1);
   env.push(first);
-  LlrPacket stray = env.build_packet(*small_job(env, 200), true);
-  stray.resize(stray.size() / 2);
-  env.send_beats(stray);
+  JobPtr stranger = small_job(env, 200);
+  PacketCut stray_cut;
+  stray_cut.beats = packet_beats(stranger->desc) / 2;
+  stray_cut.last = false;
+  env.send_beats(cut_packet(env, stranger, stray_cut));
   env.send_packet(first);
   env.drain();
   check_sticky(env, STATUS_UNKNOWN_PACKET, "UNKNOWN_PACKET after the unfinished stray packet");
@@ -192,10 +194,10 @@ HTD_TEST(frame_sop_ends_drop, 300000) {
   JobPtr after_missing = small_job(env, 3);
   env.push(missing);
   env.push(after_missing);
-  LlrPacket packet = env.build_packet(*missing, true);
-  packet.back().last = false;
-  packet.push_back(packet.back());
-  env.send_beats(packet);
+  PacketCut missing_cut;
+  missing_cut.repeats = 1;
+  missing_cut.last = false;
+  env.send_beats(cut_packet(env, missing, missing_cut));
   env.send_packet(after_missing);
 
   // drop after a tag change
@@ -204,10 +206,11 @@ HTD_TEST(frame_sop_ends_drop, 300000) {
   JobPtr after_change = small_job(env, 5);
   env.push(changed);
   env.push(after_change);
-  packet = env.build_packet(*changed, true);
-  for (size_t i = packet.size() / 2; i < packet.size(); ++i) packet[i].tag = 101;
-  packet.back().last = false;
-  env.send_beats(packet);
+  PacketCut changed_cut;
+  changed_cut.tag_from = packet_beats(changed->desc) / 2;
+  changed_cut.tag = 101;
+  changed_cut.last = false;
+  env.send_beats(cut_packet(env, changed, changed_cut));
   env.send_packet(after_change);
   good_jobs(env, 2, 6);
   env.finish();

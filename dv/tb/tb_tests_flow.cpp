@@ -528,12 +528,9 @@ HTD_TEST(frame_early_tlast, 300000) {
 HTD_TEST(frame_missing_tlast, 300000) {
   begin(env);
   JobPtr bad = small_job(env, 1);
-  LlrPacket packet = env.build_packet(*bad, true);
-  packet.back().last = false;
-  LlrBeat extra = packet.back();
-  packet.push_back(extra);
-  extra.last = true;
-  packet.push_back(extra);
+  PacketCut cut;
+  cut.repeats = 2;
+  const LlrPacket packet = cut_packet(env, bad, cut);
   expect_input_error(bad);
   env.push(bad);
   env.send_beats(packet);
@@ -544,8 +541,10 @@ HTD_TEST(frame_missing_tlast, 300000) {
 HTD_TEST(frame_tag_change, 300000) {
   begin(env);
   JobPtr bad = small_job(env, 1);
-  LlrPacket packet = env.build_packet(*bad, true);
-  for (size_t i = packet.size() / 2; i < packet.size(); ++i) packet[i].tag = 101;
+  PacketCut cut;
+  cut.tag_from = packet_beats(bad->desc) / 2;
+  cut.tag = 101;
+  const LlrPacket packet = cut_packet(env, bad, cut);
   expect_input_error(bad);
   env.push(bad);
   env.send_beats(packet);
@@ -557,8 +556,10 @@ HTD_TEST(frame_sop_inside, 300000) {
   begin(env);
   JobPtr bad = small_job(env, 1);
   JobPtr next = small_job(env, 2);
-  LlrPacket packet = env.build_packet(*bad, true);
-  packet.resize(packet.size() / 2);
+  PacketCut cut;
+  cut.beats = packet_beats(bad->desc) / 2;
+  cut.last = false;
+  const LlrPacket packet = cut_packet(env, bad, cut);
   expect_input_error(bad);
   env.push(bad);
   env.push(next);
