@@ -655,12 +655,10 @@ HTD_TEST(reg_stats, 400000) {
   submit_stream(env, jobs);
   JobPtr aborted = awgn_job(env, make_desc(env, 40, tag++), 1.0);
   env.push(aborted);
-  aborted->expect_status = JOB_ABORTED;
-  aborted->may_decode = false;
+  expect_abort(aborted, false);
   env.abort(aborted->desc.tag);
   JobPtr broken = awgn_job(env, make_desc(env, 40, tag++), 1.0);
-  broken->expect_status = JOB_INPUT_ERROR;
-  broken->may_decode = false;
+  expect_input_error(broken);
   env.push(broken);
   PacketCut cut;
   cut.beats = 2;
