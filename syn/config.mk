@@ -29,7 +29,9 @@ export SDC_FILE = $(HTD_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
 # Units past about 40,000 cells are laid out without the instances below, which are laid out on
-# their own, and one layout stands for all instances with the same parameters.
+# their own, and one layout stands for all instances with the same parameters. The instances are
+# cut after elaboration rather than read as black boxes, because a black box takes the ports of
+# one parameter set, and the RAMs of htd_ext_mem come in two sizes.
 ifeq ($(BLOCK),htd_siso_array)
 HTD_CUT_MODULES = htd_siso
 endif
@@ -40,7 +42,6 @@ endif
 # A lane keeps its window buffer and alpha stack, which are register-file macros in this build.
 ifneq ($(HTD_CUT_MODULES),)
 export HTD_CUT_MODULES
-export SYNTH_BLACKBOXES = $(HTD_CUT_MODULES)
 export SYNTH_CANONICALIZE_TCL = $(HTD_ROOT)/syn/cut_blocks.tcl
 endif
 export SYNTH_HDL_FRONTEND = slang

@@ -1,10 +1,11 @@
 # BLOCK CUT
-# The modules in HTD_CUT_MODULES are black boxes here and are laid out as blocks of their own.
-# Every connection to one of their instances becomes a port of this block, named after the
-# instance and its port, and the clock feed-through to each instance is dropped.
+# The instances of the modules in HTD_CUT_MODULES are laid out as blocks of their own. Every
+# connection to one of them becomes a port of this block, named after the instance and its port,
+# and the clock feed-through to each instance is dropped. The front end names a module after each
+# instance whose parameters differ from the defaults (htd_ram_1r1w$htd_ext_mem.u_ext_ram_even).
 yosys cd $::env(DESIGN_NAME)
 foreach module $::env(HTD_CUT_MODULES) {
-  expose -evert t:$module
+  expose -evert t:$module t:$module\$*
 }
 set ports [tee -q -s result.string select -list x:*.*]
 foreach path [split [string trim $ports] "\n"] {
