@@ -134,10 +134,32 @@ submission order with one of these statuses:
      - 3
      - Aborted by firmware before its last-half decision, no output
 
-A completion is written to the FIFO once the job is finished and every older
-job has completed. When the FIFO is full the completions wait in their slots,
-so a full FIFO eventually fills the slots and makes further pushes fail.
-Nothing is dropped.
+A job's completion enters the FIFO in the cycle after the job finishes. It
+enters later when an older completion has not entered yet or the FIFO holds 16
+completions, and then in the first cycle that follows the entry of every older
+completion and starts with fewer than 16 in the FIFO. One completion enters per
+cycle, and a pop makes room from the cycle after its access cycle. When the
+FIFO is full the completions wait in their slots, so a full FIFO eventually
+fills the slots and makes further pushes fail. Nothing is dropped.
+
+A job finishes in these cycles:
+
+- REJECTED in the access cycle of its push.
+- INPUT_ERROR in the cycle given under Input stream.
+- OK, when the completion reports an odd number of halves, two cycles after the
+  cycle in which the ``hard_tlast`` beat is taken (``hard_tvalid`` and
+  ``hard_tready`` high). With an even number of halves the CRC of the output
+  bits comes from a second pass over the hard-decision buffer, which can end
+  later. The job then finishes two cycles after the later of the two, and the
+  end of the second pass is not shown at any port.
+- ABORTED, for a loading job or for a queued job that the loader has reached,
+  in the cycle after the access cycle of the abort write. A queued job that
+  the loader reaches later finishes in the cycle in which it reaches it. An
+  aborted job that was loaded or decoding finishes when the decoder and the
+  output unit let it, which no port shows.
+
+Where no port shows the finish, the entry is seen from the cycle after it in
+``LEVEL``, ``STATUS.COMP_AVAILABLE`` and ``irq`` (see Registers).
 
 Descriptor validation
 ---------------------
@@ -185,9 +207,10 @@ and ``llr_tready`` then stays low. The packet is held rather than lost. When
 the beat is placed:
 
 - a tag equal to the expected job's tag loads that job
-- a tag equal to a later queued job's tag first completes the expected job
-  with INPUT_ERROR, and then every further job until the matching one, one job
-  per cycle, while the beat is held
+- a tag equal to a later queued job's tag completes the expected job with
+  INPUT_ERROR in the cycle of the placement, and every further job until the
+  matching one in the cycles that follow, one job per cycle, while the beat is
+  held. The matching job starts loading in the cycle after the last of them.
 - a tag that matches no waiting job drops the packet up to its
   ``llr_tlast`` and sets ``STATUS.UNKNOWN_PACKET``
 
@@ -202,6 +225,30 @@ without ``sop`` outside any packet is accepted, dropped and sets
 tail included, has arrived.
 
 The loader accepts one beat per cycle while it loads or drops.
+
+Beats leave the input buffer in order. A beat taken in cycle N
+(``llr_tvalid`` and ``llr_tready`` high) reaches the head of the buffer in
+cycle N + 1, or in the cycle after the beat before it leaves if that is later.
+While a packet loads or is dropped, the beat at the head is placed in the cycle
+in which it reaches the head, and the load or drop ends with the placement of
+its ``llr_tlast`` beat. A ``sop`` beat at the head is placed in the first
+cycle, from the one in which it reaches the head, in which no load or drop is
+in progress, the expected job exists and a side is free. A packet that follows
+another one without a gap is therefore placed in cycle N + 1. The conditions
+change as follows:
+
+- A descriptor pushed in access cycle P is the expected job from cycle P + 1.
+- The loader passes over each job rejected at push, and completes each job
+  aborted while queued, in a cycle of its own in which no ``sop`` beat is
+  placed. It reaches a queued job in the cycle after it is done with the job
+  before it.
+- A ``sop`` beat that cuts a packet or ends a drop is placed one cycle after it
+  reaches the head at the earliest.
+- A side is freed by the decoder, so the cycle of a beat that waits for a side
+  is not given by any port.
+
+A packet of the wrong length fails its job in the cycle in which the beat that
+shows the error is placed.
 
 Output stream
 -------------
@@ -366,9 +413,15 @@ return zero.
      - WO
      - [0] clears every statistics counter
 
-Statistics counters wrap at 2^32. Job counters count when the completion
-enters the FIFO. The register header ``include/htd_regs.h`` carries the same
-offsets and fields.
+A read returns the register as it stands at the start of its access cycle,
+so it shows the events of every earlier cycle and none of its own. ``irq``
+follows ``STATUS`` and ``IRQ_ENABLE`` in the same way.
+
+Statistics counters wrap at 2^32. Job counters count in the cycle in which the
+completion enters the FIFO. A completion that enters in cycle C is therefore
+shown by ``LEVEL``, ``STATUS.COMP_AVAILABLE`` and, with its enable set, by
+``irq`` from cycle C + 1. The register header ``include/htd_regs.h`` carries
+the same offsets and fields.
 
 Where requests meet
 -------------------
@@ -383,7 +436,8 @@ Where requests meet
 - When a CRC stop and an agreement stop hold after the same half, the stop
   reason is CRC.
 - When a ``STAT_CLEAR`` write and a counted event fall in one cycle, every
-  counter reads zero after the clear, so that event is not counted.
+  counter reads zero after the clear, so that event is not counted. For a job
+  counter the event is the entry of the completion into the FIFO.
 - When a packet beat and an abort of the same job fall in one cycle, the beat
   is part of the loading job, which then completes ABORTED.
 - When a ``sop`` beat is accepted in cycle N inside the packet of a loading
