@@ -440,14 +440,16 @@ Where requests meet
   counter the event is the entry of the completion into the FIFO.
 - When a packet beat and an abort of the same job fall in one cycle, the beat
   is part of the loading job, which then completes ABORTED.
-- When a ``sop`` beat is accepted in cycle N inside the packet of a loading
-  job, the cut is the job's input error and happens in cycle N + 1. An abort
-  write of that job whose access cycle is N + 1 meets that input error, which
-  wins. The job completes INPUT_ERROR, and the abort acts on the oldest other
-  open job with the tag or sets ``STATUS.ABORT_NO_MATCH``. An abort write
-  whose access cycle is N or earlier completes the job ABORTED. Neither case
-  sets ``STATUS.UNKNOWN_PACKET``, and in both the ``sop`` beat is not consumed
-  by the cut job but starts a new placement after its completion.
+- When a ``sop`` beat inside the packet of a loading job reaches the head of
+  the input buffer in cycle H (see Input stream), the cut is the job's input
+  error and happens in cycle H. Without a beat waiting ahead of it, a ``sop``
+  beat taken in cycle N reaches the head in cycle N + 1. An abort write of
+  that job whose access cycle is H meets that input error, which wins. The job
+  completes INPUT_ERROR, and the abort acts on the oldest other open job with
+  the tag or sets ``STATUS.ABORT_NO_MATCH``. An abort write whose access cycle
+  is before H completes the job ABORTED. Neither case sets
+  ``STATUS.UNKNOWN_PACKET``, and in both the ``sop`` beat is not consumed by
+  the cut job but starts a new placement after its completion.
 - A reservation and the end of the reservation of another tag in one cycle
   both take effect.
 - When a reservation and the end of the reservation of the same tag fall in
