@@ -256,86 +256,119 @@ HTD_TEST(abort_at_last_write, 200000) {
 
 // ABORT AT AN INPUT ERROR
 
-// The packet of a later job fails the queued job before it with INPUT_ERROR, while an abort of
-// that queued job is written around the same cycle. The input error happens when the sop beat is
-// placed, and a beat is placed from the input buffer after it was taken, so an abort whose access
-// cycle is at or before the cycle that takes the sop beat aborts the queued job. The specification
-// does not give the cycle of the placement, so later aborts may meet either outcome. There the
-// test checks that the job completes INPUT_ERROR exactly when ABORT_NO_MATCH is set, and that once
-// the input error has won it wins for every later abort.
-HTD_TEST(abort_at_input_error, 200000) {
+// The packet of a later job fails the queued jobs before it with INPUT_ERROR while an abort of the
+// last of them is written around the same cycle. With an empty input buffer the sop beat taken in
+// cycle N is placed in N + 1, which fails the first skipped job there and each further one a cycle
+// later. An abort whose access cycle is before the input error of its job takes the job, which
+// finishes ABORTED in the cycle after the write, or when the loader reaches it if that is later.
+// From the cycle of the input error on, the abort finds no open job and sets ABORT_NO_MATCH. The
+// first completion enters the FIFO the cycle after its job finishes, and irq shows it a cycle
+// later again.
+HTD_TEST(abort_at_input_error, 300000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
   env.set_polling(false);
   env.set_input_gaps(0.0);
-  int aborted = 0;
-  int failed = 0;
-  bool error_won = false;
-  std::set<long> early_offsets;
-  for (int lag = -3; lag <= 2; ++lag) {
-    const int tag = 170 + 2 * lag;
-    JobPtr skipped = short_job(env, tag);
-    JobPtr later = short_job(env, tag + 1);
-    later->abort_sent = false;
-    skipped->may_decode = false;
-    env.push(skipped);
-    env.push(later);
-    const uint32_t aborted_before = env.apb_read_expect(REG_STAT_JOBS_ABORTED);
+  std::set<std::pair<int, long>> swept;
+  int tag = 100;
+  for (int skipped_count = 1; skipped_count <= 2; ++skipped_count) {
+    for (int lag = -3; lag <= 3; ++lag) {
+      std::vector<JobPtr> skipped;
+      for (int i = 0; i < skipped_count; ++i) {
+        skipped.push_back(short_job(env, tag++));
+        skipped.back()->may_decode = false;
+        env.push(skipped.back());
+      }
+      JobPtr later = short_job(env, tag++);
+      later->abort_sent = false;
+      env.push(later);
+      const JobPtr target = skipped.back();
+      const int target_tag = target->desc.tag;
+      const uint32_t aborted_before = env.apb_read_expect(REG_STAT_JOBS_ABORTED);
+      const uint32_t failed_before = env.apb_read_expect(REG_STAT_JOBS_INPUT_ERROR);
+      env.apb_write_expect(REG_IRQ_ENABLE, STATUS_COMP_AVAILABLE, false);
+      env.run(2);
+      if (env.irq()) env.error("irq high with the completion FIFO empty");
 
-    // the abort is queued lag cycles after the later packet, or before it for a negative lag
-    bool done = false;
-    uint64_t abort_cycle = 0;
-    uint64_t sop_cycle = 0;
-    const uint64_t beats_before = env.beats_accepted();
-    env.set_hook([&] {
-      if (sop_cycle == 0 && env.beats_accepted() > beats_before) sop_cycle = env.cycle();
-    });
-    auto post_abort = [&] {
-      env.apb_post(true, REG_ABORT, uint32_t(tag), 0xF, [&](const Env::ApbResult& r) {
-        done = true;
-        abort_cycle = r.cycle;
+      // the abort is queued lag cycles after the later packet, or before it for a negative lag
+      bool done = false;
+      uint64_t abort_cycle = 0;
+      uint64_t sop_cycle = 0;
+      uint64_t irq_cycle = 0;
+      const uint64_t beats_before = env.beats_accepted();
+      env.set_hook([&] {
+        if (sop_cycle == 0 && env.beats_accepted() > beats_before) sop_cycle = env.cycle();
+        if (irq_cycle == 0 && env.irq()) irq_cycle = env.cycle();
       });
-    };
-    if (lag < 0) post_abort();
-    env.run(lag < 0 ? -lag : 0);
-    env.send_packet(later);
-    env.run(lag > 0 ? lag : 0);
-    if (lag >= 0) post_abort();
-    env.run_until([&] { return done && later->packet_done; }, 20000, "the abort and the packet");
-    env.set_hook(nullptr);
-    wait_completions(env, 2, "the completions of tags " + std::to_string(tag) + " and " +
-                                 std::to_string(tag + 1));
+      auto post_abort = [&] {
+        env.apb_post(true, REG_ABORT, uint32_t(target_tag), 0xF, [&](const Env::ApbResult& r) {
+          done = true;
+          abort_cycle = r.cycle;
+          if (r.error) env.error("ABORT write returned pslverr");
+        });
+      };
+      if (lag < 0) post_abort();
+      env.run(lag < 0 ? -lag : 0);
+      env.send_packet(later);
+      env.run(lag > 0 ? lag : 0);
+      if (lag >= 0) post_abort();
+      env.run_until([&] { return done && later->packet_done && irq_cycle != 0; }, 20000,
+                    "the abort, the packet and the first completion");
+      env.set_hook(nullptr);
+      wait_completions(env, skipped_count + 1, "the completions up to tag " +
+                                                   std::to_string(later->desc.tag));
 
-    // the completion is not read yet, so the statistics tell its status
-    const bool was_aborted = env.apb_read_expect(REG_STAT_JOBS_ABORTED) != aborted_before;
-    const bool no_match = abort_no_match(env);
-    const long offset = long(abort_cycle) - long(sop_cycle);
-    const bool pinned = offset <= 0;
-    if (pinned) early_offsets.insert(offset);
-    skipped->expect_status = pinned || was_aborted ? JOB_ABORTED : JOB_INPUT_ERROR;
-    env.pop_completion();
-    env.pop_completion();
-    env.apb_write_expect(REG_STATUS, STATUS_ABORT_NO_MATCH, false);
-    aborted += int(was_aborted);
-    failed += int(!was_aborted);
-    const std::string where = "tag " + std::to_string(tag) + ", abort access " +
-                              std::to_string(offset) + " cycles after the sop beat was taken: ";
-    const std::string outcome = std::string(was_aborted ? "ABORTED" : "INPUT_ERROR") +
-                                ", ABORT_NO_MATCH " + (no_match ? "set" : "clear");
-    env.note(where + outcome);
-    if (pinned && (!was_aborted || no_match)) {
-      env.error(where + outcome + ", expected ABORTED without ABORT_NO_MATCH");
+      // expected finish cycles from the sop beat and the abort
+      const long offset = long(abort_cycle) - long(sop_cycle);
+      const uint64_t placed = sop_cycle + 1;
+      const uint64_t target_error = placed + uint64_t(skipped_count - 1);
+      const bool abort_wins = abort_cycle < target_error;
+      const uint64_t first_finish =
+          skipped_count == 1 && abort_wins ? abort_cycle + 1 : placed;
+      for (const JobPtr& job : skipped) expect_input_error(job);
+      if (abort_wins) expect_abort(target, false);
+      swept.insert({skipped_count, offset});
+
+      // the completions are not read yet, so the statistics and STATUS tell the outcome
+      const uint32_t aborted = env.apb_read_expect(REG_STAT_JOBS_ABORTED) - aborted_before;
+      const uint32_t failed = env.apb_read_expect(REG_STAT_JOBS_INPUT_ERROR) - failed_before;
+      const bool no_match = abort_no_match(env);
+      const std::string where = std::to_string(skipped_count) + " skipped, abort of tag " +
+                                std::to_string(target_tag) + " in access cycle N" +
+                                (offset < 0 ? "" : "+") + std::to_string(offset) +
+                                " of the sop beat: ";
+      env.note(where + std::to_string(aborted) + " ABORTED, " + std::to_string(failed) +
+               " INPUT_ERROR, ABORT_NO_MATCH " + (no_match ? "set" : "clear") +
+               ", irq from N+" + std::to_string(long(irq_cycle) - long(sop_cycle)));
+      const uint32_t aborted_expected = abort_wins ? 1 : 0;
+      if (aborted != aborted_expected || failed != uint32_t(skipped_count) - aborted_expected) {
+        env.error(where + std::to_string(aborted) + " ABORTED and " + std::to_string(failed) +
+                  " INPUT_ERROR, expected " + std::to_string(aborted_expected) + " and " +
+                  std::to_string(uint32_t(skipped_count) - aborted_expected));
+      }
+      if (no_match == abort_wins) {
+        env.error(where + "ABORT_NO_MATCH " + (no_match ? "set" : "clear") + ", expected " +
+                  (abort_wins ? "clear" : "set"));
+      }
+      if (irq_cycle != first_finish + 2) {
+        env.error(where + "irq rose in cycle N+" +
+                  std::to_string(long(irq_cycle) - long(sop_cycle)) + ", expected N+" +
+                  std::to_string(long(first_finish + 2) - long(sop_cycle)));
+      }
+      for (int i = 0; i <= skipped_count; ++i) env.pop_completion();
+      if (no_match) env.apb_write_expect(REG_STATUS, STATUS_ABORT_NO_MATCH, false);
+      env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
     }
-    if (was_aborted == no_match) env.error("abort neither acted nor reported, " + where + outcome);
-    if (error_won && was_aborted) {
-      env.error(where + outcome + ", but an earlier abort already lost to the input error");
-    }
-    error_won = error_won || !was_aborted;
   }
   env.set_polling(true);
   env.finish();
-  env.check(early_offsets.count(0) != 0, "no abort landed in the cycle that took the sop beat");
-  env.check(aborted > 0 && failed > 0, "the sweep did not cross the input error");
+  for (int skipped_count = 1; skipped_count <= 2; ++skipped_count) {
+    for (long offset = -2; offset <= 4; ++offset) {
+      env.check(swept.count({skipped_count, offset}) != 0,
+                "no abort landed " + std::to_string(offset) + " cycles after the sop beat with " +
+                    std::to_string(skipped_count) + " skipped");
+    }
+  }
 }
 
 // ABORT OF A CLOSED JOB

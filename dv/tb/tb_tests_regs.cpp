@@ -275,110 +275,159 @@ HTD_TEST(reg_readonly_writes, 300000) {
   env.finish();
 }
 
-// A STAT_CLEAR write sweeps across the cycle in which a decoded job's completion enters the FIFO.
-// Every trial starts from reset with the same job, so the entry falls at the same distance from
-// the push. Trials that read STAT_JOBS_OK back to back in three phases find the first read that
-// shows the completion counted, in access cycle R. A read returns the counter as it was at the
-// end of cycle R - 1 or, where the read data are registered in the setup phase, of cycle R - 2.
-// The count was therefore made in cycle R - 1 or R - 2, and a clear in the same cycle leaves it
-// uncounted. A clear up to cycle R - 3 must leave the job counted, and a clear from cycle R - 1 on
-// must leave every counter at zero. A clear in cycle R - 2 is not pinned, because the
-// specification does not give the read timing.
-HTD_TEST(stat_clear_at_completion, 600000) {
+// A STAT_CLEAR write sweeps across the cycle C in which a decoded job's completion enters the FIFO
+// and is counted. Every trial starts from reset with the same job, so C falls at the same distance
+// from the push. C is taken from irq, which shows the entry from C + 1. For a job that ends after
+// an odd number of halves it is also pinned to the port, three cycles after the hard_tlast beat.
+// A job that ends after an even number of halves finishes after the CRC second pass, which no port
+// shows, so there irq alone gives C. Reads of STAT_JOBS_OK show the count from access cycle C + 1,
+// a clear up to C - 1 leaves the job counted, and a clear from C on leaves every counter at zero.
+HTD_TEST(stat_clear_at_completion, 900000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
   env.set_polling(false);
   env.set_input_gaps(0.0);
   env.set_output_ready(1.0);
-  Descriptor desc = make_desc(env, 40, 30);
-  desc.iter_m1 = 0;
-  const JobPtr base = awgn_job(env, desc, 3.0);
-  if (!base->model.crc_pass) throw TestFailure("the template job fails its CRC in the model");
 
-  // one trial from reset, returning the push access cycle
-  JobPtr job;
-  auto start_trial = [&] {
-    env.reset();
-    job = env.make_job_custom(desc, base->bits, base->sys, base->par1, base->par2, base->tail);
-    env.push(job);
-    const uint64_t push_cycle = env.cycle();
-    env.send_packet(job);
-    return push_cycle;
-  };
-  auto wait_completion = [&] {
-    for (int i = 0; i < 2000; ++i) {
-      if ((env.apb_read_expect(REG_LEVEL) >> 8) & 0x1F) return;
-      env.run(8);
-    }
-    throw TestFailure("time-out waiting for the completion");
-  };
-
-  // first read that shows the count, relative to the push
-  long first_counted = -1;
-  std::vector<long> phase_first;
-  for (int phase = 0; phase < 3; ++phase) {
-    const uint64_t push_cycle = start_trial();
-    env.run(phase);
-    long first = -1;
-    for (int i = 0; i < 4000 && first < 0; ++i) {
-      const Env::ApbResult r = env.apb_read(REG_STAT_JOBS_OK);
-      if (r.data != 0) first = long(r.cycle - push_cycle);
-    }
-    if (first < 0) throw TestFailure("STAT_JOBS_OK never counted the completion");
-    phase_first.push_back(first);
-    if (first_counted < 0 || first < first_counted) first_counted = first;
-    env.pop_completion();
+  // job templates, one stopped by CRC after one half, one run to the limit of two halves
+  Descriptor even_desc = make_desc(env, 40, 30);
+  even_desc.iter_m1 = 0;
+  const JobPtr even_base = awgn_job(env, even_desc, 3.0);
+  if (!even_base->model.crc_pass || even_base->model.halves != 2) {
+    throw TestFailure("the two-half template job does not pass its CRC after two halves");
   }
-  for (long first : phase_first) {
-    if (first > first_counted + 2) {
-      env.error("reads in three phases saw the count at " + std::to_string(phase_first[0]) +
-                ", " + std::to_string(phase_first[1]) + " and " +
-                std::to_string(phase_first[2]) + " cycles after the push");
-    }
+  JobPtr odd_base;
+  for (int attempt = 0; attempt < 50 && !odd_base; ++attempt) {
+    Descriptor desc = make_desc(env, 40, 31);
+    desc.iter_m1 = 1;
+    desc.stop_crc = true;
+    const JobPtr job = awgn_job(env, desc, 3.0);
+    if (job->model.crc_pass && job->model.halves % 2 == 1) odd_base = job;
   }
-  env.note("STAT_JOBS_OK first reads 1 in access cycle R = push + " + std::to_string(first_counted));
+  if (!odd_base) throw TestFailure("no template job stops by CRC after an odd number of halves");
 
-  // clear in access cycles R - 5 to R + 1
-  std::set<long> offsets;
-  for (long offset = -5; offset <= 1; ++offset) {
-    const uint64_t push_cycle = start_trial();
-    const uint64_t target = push_cycle + uint64_t(first_counted + offset);
-    bool posted = false;
-    uint64_t clear_cycle = 0;
-    env.set_hook([&] {
-      if (posted || env.cycle() + 3 != target) return;
-      posted = true;
-      env.apb_post(true, REG_STAT_CLEAR, 1, 0xF, [&](const Env::ApbResult& r) {
-        clear_cycle = r.cycle;
-        if (r.error) env.error("STAT_CLEAR write returned pslverr");
+  for (const JobPtr& base : {odd_base, even_base}) {
+    const bool odd = base->model.halves % 2 == 1;
+    const std::string kind = std::to_string(base->model.halves) + "-half job";
+
+    // one trial from reset, with irq enabled on COMP_AVAILABLE
+    JobPtr job;
+    uint64_t push_cycle = 0;
+    uint64_t irq_cycle = 0;
+    size_t packets_before = 0;
+    auto start_trial = [&] {
+      env.reset();
+      env.apb_write_expect(REG_IRQ_ENABLE, STATUS_COMP_AVAILABLE, false);
+      job = env.make_job_custom(base->desc, base->bits, base->sys, base->par1, base->par2,
+                                base->tail);
+      irq_cycle = 0;
+      packets_before = env.hard_packets().size();
+      env.push(job);
+      push_cycle = env.cycle();
+      env.send_packet(job);
+    };
+    auto watch_irq = [&] {
+      if (irq_cycle == 0 && env.irq()) irq_cycle = env.cycle();
+    };
+
+    // the entry cycle from irq, checked against hard_tlast for an odd half count
+    auto entry_cycle = [&](const std::string& where) -> uint64_t {
+      env.run_until([&] { return irq_cycle != 0; }, 20000, "irq on the completion");
+      const uint64_t entry = irq_cycle - 1;
+      if (env.hard_packets().size() != packets_before + 1) {
+        throw TestFailure(where + ": no output packet before the completion");
+      }
+      const uint64_t tlast = env.hard_packets().back().last_cycle;
+      if (odd && entry != tlast + 3) {
+        env.error(where + ": completion entered the FIFO " +
+                  std::to_string(long(entry) - long(tlast)) +
+                  " cycles after the hard_tlast beat, expected 3");
+      }
+      return entry;
+    };
+
+    // reads of STAT_JOBS_OK back to back in three phases, one read every three cycles
+    std::set<long> read_offsets;
+    long entry_offset = -1;
+    for (int phase = 0; phase < 3; ++phase) {
+      start_trial();
+      env.set_hook(watch_irq);
+      env.run(phase);
+      std::vector<Env::ApbResult> reads;
+      while (irq_cycle == 0 || reads.empty() || reads.back().cycle < irq_cycle + 4) {
+        reads.push_back(env.apb_read(REG_STAT_JOBS_OK));
+        if (reads.size() > 4000) throw TestFailure("no completion of the " + kind);
+      }
+      const std::string where = kind + ", reads in phase " + std::to_string(phase);
+      const uint64_t entry = entry_cycle(where);
+      env.set_hook(nullptr);
+      const long offset = long(entry - push_cycle);
+      if (entry_offset >= 0 && offset != entry_offset) {
+        env.error(where + ": entry " + std::to_string(offset) + " cycles after the push, " +
+                  std::to_string(entry_offset) + " in phase 0");
+      }
+      entry_offset = offset;
+      for (const Env::ApbResult& r : reads) {
+        const uint32_t expected = r.cycle > entry ? 1 : 0;
+        read_offsets.insert(long(r.cycle) - long(entry));
+        if (r.data != expected) {
+          env.error(where + ": STAT_JOBS_OK reads " + std::to_string(r.data) +
+                    " in access cycle C" + (r.cycle < entry ? "-" : "+") +
+                    std::to_string(r.cycle > entry ? r.cycle - entry : entry - r.cycle) +
+                    ", expected " + std::to_string(expected));
+        }
+      }
+      env.pop_completion();
+    }
+    env.check(read_offsets.count(0) != 0 && read_offsets.count(1) != 0,
+              kind + ": no read landed in access cycle C or C+1");
+    env.note(kind + ": completion enters the FIFO in cycle C = push + " +
+             std::to_string(entry_offset));
+
+    // clear in access cycles C - 3 to C + 2
+    std::set<long> offsets;
+    for (long target_offset = -3; target_offset <= 2; ++target_offset) {
+      start_trial();
+      const uint64_t target = push_cycle + uint64_t(entry_offset + target_offset);
+      bool posted = false;
+      uint64_t clear_cycle = 0;
+      env.set_hook([&] {
+        watch_irq();
+        if (posted || env.cycle() + 3 != target) return;
+        posted = true;
+        env.apb_post(true, REG_STAT_CLEAR, 1, 0xF, [&](const Env::ApbResult& r) {
+          clear_cycle = r.cycle;
+          if (r.error) env.error("STAT_CLEAR write returned pslverr");
+        });
       });
-    });
-    env.run_until([&] { return clear_cycle != 0; }, 20000, "the STAT_CLEAR write");
-    env.set_hook(nullptr);
-    wait_completion();
-    const long seen_offset = long(clear_cycle) - long(push_cycle) - first_counted;
-    offsets.insert(seen_offset);
-    const uint32_t ok = env.apb_read_expect(REG_STAT_JOBS_OK);
-    const uint32_t crc_pass = env.apb_read_expect(REG_STAT_CRC_PASS);
-    uint32_t others = 0;
-    for (uint32_t address : {uint32_t(REG_STAT_JOBS_REJECTED), uint32_t(REG_STAT_JOBS_ABORTED),
-                             uint32_t(REG_STAT_JOBS_INPUT_ERROR)}) {
-      others |= env.apb_read_expect(address);
+      env.run_until([&] { return clear_cycle != 0; }, 20000, "the STAT_CLEAR write");
+      const uint64_t entry = entry_cycle(kind + ", clear");
+      env.set_hook(nullptr);
+      const long offset = long(clear_cycle) - long(entry);
+      offsets.insert(offset);
+      const uint32_t ok = env.apb_read_expect(REG_STAT_JOBS_OK);
+      const uint32_t crc_pass = env.apb_read_expect(REG_STAT_CRC_PASS);
+      uint32_t others = 0;
+      for (uint32_t address : {uint32_t(REG_STAT_JOBS_REJECTED), uint32_t(REG_STAT_JOBS_ABORTED),
+                               uint32_t(REG_STAT_JOBS_INPUT_ERROR)}) {
+        others |= env.apb_read_expect(address);
+      }
+      const uint32_t expected = offset < 0 ? 1 : 0;
+      const std::string where = kind + ", clear in access cycle C" + (offset < 0 ? "" : "+") +
+                                std::to_string(offset) + ": STAT_JOBS_OK " + std::to_string(ok) +
+                                ", STAT_CRC_PASS " + std::to_string(crc_pass);
+      env.note(where);
+      if (ok != expected || crc_pass != expected || others != 0) {
+        env.error(where + ", expected " + std::to_string(expected) + " and " +
+                  std::to_string(expected));
+      }
+      env.pop_completion();
     }
-    const std::string where = "clear in access cycle R " +
-                              (seen_offset < 0 ? std::to_string(seen_offset)
-                                               : "+ " + std::to_string(seen_offset)) +
-                              ": STAT_JOBS_OK " + std::to_string(ok) + ", STAT_CRC_PASS " +
-                              std::to_string(crc_pass);
-    env.note(where);
-    if (ok > 1 || crc_pass != ok || others != 0) env.error(where + ", counters disagree");
-    if (seen_offset <= -3 && ok != 1) env.error(where + ", expected the completion counted");
-    if (seen_offset >= -1 && ok != 0) env.error(where + ", expected the completion not counted");
-    env.pop_completion();
-  }
-  for (long offset = -5; offset <= 1; ++offset) {
-    env.check(offsets.count(offset) != 0,
-              "no clear landed in access cycle R " + std::to_string(offset));
+    for (long offset = -3; offset <= 2; ++offset) {
+      env.check(offsets.count(offset) != 0,
+                kind + ": no clear landed in access cycle C" + (offset < 0 ? "" : "+") +
+                    std::to_string(offset));
+    }
   }
   env.finish();
 }
