@@ -104,8 +104,10 @@ Registers
        statistics are non-zero from jobs of every status, and a completion
        waits in the FIFO behind a queued job.
    * - ``stat_clear_at_completion``
-     - A ``STAT_CLEAR`` write swept across the cycle in which a decoded job's
-       completion is counted, from reset with the same job every time
+     - A ``STAT_CLEAR`` write swept from three cycles before to two cycles
+       after the cycle in which a decoded job's completion enters the FIFO,
+       for a job of one half and one of two halves, from reset with the same
+       job every time
 
 Decoding
 ~~~~~~~~
@@ -270,11 +272,14 @@ Abort and reset
      - Abort reaching the controller in the cycle of a half's last
        write-back, reported with that half completed
    * - ``abort_at_input_error``
-     - Abort around the cycle in which the loader fails its job. Up to the
-       cycle that takes the later job's ``sop`` beat the job completes
-       ABORTED. After it the job completes ABORTED, or INPUT_ERROR with
-       ``ABORT_NO_MATCH``, and once the input error has won it wins for every
-       later abort.
+     - Abort written from two cycles before to four cycles after the cycle N
+       that takes a later job's ``sop`` beat, with one and with two queued
+       jobs skipped, aimed at the last of them. The beat is placed in N + 1,
+       which fails the first skipped job, and the second fails in N + 2. An
+       abort before its job's input error completes it ABORTED, and from that
+       cycle on the job completes INPUT_ERROR with ``ABORT_NO_MATCH``. ``irq``
+       rises two cycles after the first skipped job finishes, which for a
+       single job taken by the abort is the cycle after the write.
    * - ``abort_at_sop_cut``
      - Abort written from three cycles before to three cycles after the
        ``sop`` beat that cuts a loading packet, with and without a later job
@@ -523,8 +528,9 @@ CI and are marked (long).
        ``abort_at_input_error``, ``abort_at_sop_cut``
      - The decision wins from its own cycle on, one cycle after the last
        write-back, and the abort then takes the next job of the tag or sets
-       ``ABORT_NO_MATCH``. An abort up to the cycle that takes the ``sop``
-       beat of a later job's packet aborts the skipped job.
+       ``ABORT_NO_MATCH``. A later job's packet fails the skipped jobs one per
+       cycle from the placement of its ``sop`` beat, and an abort in the cycle
+       of a job's input error loses to it.
    * - Tags and tag reservation
      - Job flow, Descriptor validation, Where requests meet (interface)
      - ``tag_reuse_after_abort``, ``tag_reuse_two_aborts``, ``tag_duplicate``,
@@ -567,10 +573,12 @@ CI and are marked (long).
    * - ``STAT_CLEAR`` against a counted completion
      - Registers, Where requests meet (interface)
      - ``stat_clear_at_completion``
-     - A clear up to three cycles before the first read that shows the count
-       leaves the completion counted, and a clear from one cycle before that
-       read on leaves every counter at zero. ``STAT_CRC_PASS`` agrees with
-       ``STAT_JOBS_OK`` in every trial.
+     - The completion enters the FIFO in cycle C, three cycles after the
+       ``hard_tlast`` beat for the one-half job, and ``irq`` rises in C + 1.
+       Reads of ``STAT_JOBS_OK`` show the count from access cycle C + 1. A
+       clear up to C - 1 leaves the job counted in ``STAT_JOBS_OK`` and
+       ``STAT_CRC_PASS``, and a clear from C on leaves every job counter at
+       zero.
    * - Reset
      - Reset (interface)
      - ``reset_mid_traffic``, ``reset_clears_state``, ``reset_first_cycle``,
@@ -602,15 +610,15 @@ Some behaviour has no top-level test that checks it:
   cycle of a last-half decision, of an input error or of the cut of a packet
   by a ``sop`` beat (``abort_at_decision``, ``abort_at_input_error``,
   ``abort_at_sop_cut``).
-- The interface specification gives the cycle of an input error only for
-  the cut of a packet by a ``sop`` beat. For a packet of a later job it says
-  that the skipped jobs fail "while the beat is held", with no cycle, so
-  ``abort_at_input_error`` pins the outcome only up to the cycle that takes
-  the beat.
-- The cycle whose state an APB read returns is not specified, so
-  ``stat_clear_at_completion`` knows the cycle of the count only to within
-  two cycles and does not pin a clear two cycles before the first read that
-  shows it.
+- ``abort_at_input_error`` places the ``sop`` beat of a later job's packet
+  with an empty input buffer and a free channel buffer side, where it is
+  placed in the cycle after it is taken. A ``sop`` beat that waits for a side
+  is placed when the decoder frees one, which no port shows, so no test pins
+  an abort against that placement.
+- The two-half job of ``stat_clear_at_completion`` finishes after the CRC
+  second pass, which no port shows, so its entry into the FIFO is taken from
+  ``irq`` alone. The finish of a job aborted while loaded or decoding is not
+  tied to a port either, and no test sweeps a clear across its entry.
 - The own-input invariant is checked at the top level in half 0 only, where
   the a priori sum does not saturate.
 - The fixed-point loss against floating-point Max-Log-MAP is measured on the

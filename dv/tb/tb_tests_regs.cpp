@@ -289,7 +289,7 @@ HTD_TEST(stat_clear_at_completion, 900000) {
   env.set_input_gaps(0.0);
   env.set_output_ready(1.0);
 
-  // job templates, one stopped by CRC after one half, one run to the limit of two halves
+  // job templates, one stopped by CRC after an odd number of halves, one run to two halves
   Descriptor even_desc = make_desc(env, 40, 30);
   even_desc.iter_m1 = 0;
   const JobPtr even_base = awgn_job(env, even_desc, 3.0);

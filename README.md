@@ -282,17 +282,14 @@ fails, as it must, on the others. What happened to them:
   `htd_regs` drives them from flops, and it missed setup by 26.3 ps when 40%
   was budgeted. Computing P, the segment length and the last step once at
   push and storing them with the slot would leave only a select from flops.
-- The interface specification gives the cycle of the input error that a
-  later job's packet causes and the cycle in which a completion enters the
-  FIFO, but two tests still pin only part of it. `abort_at_input_error`
-  checks the abort up to the cycle the `sop` beat is taken, and the input
-  error falls in the next cycle. `stat_clear_at_completion` leaves one access
-  cycle open, although the read timing in the specification closes it. Its
-  job reports two halves, so it finishes after the CRC second pass, which no
-  port shows, and the entry is seen only one cycle later in `LEVEL` and `irq`.
-  The specification does not give in port events the placement of a `sop`
-  beat that waits for a side, nor the finish of a job aborted while loaded or
-  decoding.
+- The interface specification does not give in port events the placement
+  of a `sop` beat that waits for a channel buffer side, nor the finish of a
+  job aborted while loaded or decoding, so no test pins an abort or a
+  `STAT_CLEAR` against these cycles. `abort_at_input_error` places its `sop`
+  beats with a side free. A job that reports an even number of halves
+  finishes after the CRC second pass, which no port shows either, and
+  `stat_clear_at_completion` takes the entry of its two-half job from `irq`
+  alone.
 - A tag aborted while its job is queued stays reserved until its stale packet
   is dropped or a later job's packet loads. When the stale packet was dropped
   before the loader reached the aborted job, the reservation starts after it
