@@ -304,12 +304,14 @@ The check assumes that:
   `htd_regs` drives them from flops, and it missed setup by 26.3 ps when 40%
   was budgeted. Computing P, the segment length and the last step once at
   push and storing them with the slot would leave only a select from flops.
-- Two rules of the interface specification are not given to the cycle, so
-  their tests pin only part of the outcome: the cycle of the input error that
-  a later job's packet causes (`abort_at_input_error` checks the abort up to
-  the cycle the beat is taken), and the cycle of a completion entering the
-  FIFO against a `STAT_CLEAR` write (`stat_clear_at_completion` leaves one
-  access cycle open).
+- The interface specification does not give in port events the placement
+  of a `sop` beat that waits for a channel buffer side, nor the finish of a
+  job aborted while loaded or decoding, so no test pins an abort or a
+  `STAT_CLEAR` against these cycles. `abort_at_input_error` places its `sop`
+  beats with a side free. A job that reports an even number of halves
+  finishes after the CRC second pass, which no port shows either, and
+  `stat_clear_at_completion` takes the entry of its two-half job from `irq`
+  alone.
 - A tag aborted while its job is queued stays reserved until its stale packet
   is dropped or a later job's packet loads. When the stale packet was dropped
   before the loader reached the aborted job, the reservation starts after it
