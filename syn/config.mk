@@ -72,12 +72,12 @@ export MACRO_PLACE_HALO = 2 2
 
 # The controller and the shared part of the extrinsic memory have few cells and many pins, and
 # the extrinsic RAM has six macros in little logic, so their die is sized for the pins or the
-# macros (1,677 and 2,365 pins need a perimeter of 161 um and 227 um).
+# macros (1,677 and 3,141 pins need a perimeter of 161 um and 302 um).
 ifeq ($(BLOCK),htd_iter_ctrl)
 export CORE_UTILIZATION = 20
 endif
 ifeq ($(BLOCK),htd_ext_mem)
-export CORE_UTILIZATION = 8
+export CORE_UTILIZATION = 5
 endif
 # The macro placer split the extrinsic RAM's register files into two rows, and the clock leaves
 # that spanned both put 180 ps of clock latency on them at the fast corner, so they are placed
