@@ -145,29 +145,14 @@ pnr-report:
 	python3 syn/pnr_report.py $(CURDIR)/build/syn $(PNR_CONFIG) $(PNR_BLOCKS)
 
 # Timing of every connection between two laid-out blocks, from the port times of each final
-# layout. PNR_WORK is the layout tree to read. The flow's run target creates its directories
-# under WORK_HOME, so the layouts are linked into this target's own tree and PNR_WORK is never
-# written. A block without a final layout gets no report, which the check counts as a failure.
+# layout. PNR_WORK is the layout tree to read, and is never written. The layouts to read are
+# named from the parameters of each block instance in the RTL, and a missing layout or port
+# report fails the check.
 PNR_WORK ?= $(CURDIR)/build/syn
 INTERFACE_WORK := $(BUILD)/pnr_interfaces
 
 pnr-interfaces:
 	rm -rf $(INTERFACE_WORK)
-	@for block in $(PNR_BLOCKS); do \
-	  layout=$(PNR_WORK)/results/asap7/$$block/$(PNR_CONFIG); \
-	  if [ ! -f $$layout/6_final.odb ]; then echo "$$block: no final layout"; continue; fi; \
-	  results=$(INTERFACE_WORK)/results/asap7/$$block/$(PNR_CONFIG); \
-	  mkdir -p $$results; \
-	  for file in 6_final.odb 6_final.sdc 6_final.spef; do ln -s $$layout/$$file $$results/$$file; done; \
-	  module=$${block%%_[A-Z]*}; \
-	  TMPDIR=/tmp /usr/bin/time -o $(INTERFACE_WORK)/$$block.time -f "$$block: %e s, peak %M KB" \
-	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=1 \
-	    NUM_SISO=$(PNR_NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) BLOCK=$$module \
-	    DESIGN_NICKNAME=$$block WORK_HOME=$(INTERFACE_WORK) \
-	    run RUN_SCRIPT=$(CURDIR)/syn/pnr_interfaces.tcl RUN_LOG_NAME_STEM=htd_pnr_interfaces \
-	    > $(INTERFACE_WORK)/$$block.log 2>&1 || echo "$$block: port report failed"; \
-	  tail -n 1 $(INTERFACE_WORK)/$$block.time; \
-	done
 	python3 syn/pnr_interfaces.py $(PNR_WORK) $(INTERFACE_WORK) $(PNR_CONFIG)
 
 # GATE-LEVEL SIMULATION

@@ -257,20 +257,50 @@ fails, as it must, on the others. What happened to them:
 
 The port budgets alone do not make a connection between two blocks fit one
 period, so `make pnr-interfaces` times every such connection after layout.
-For each final layout, `syn/pnr_interfaces.tcl` writes the latest arrival at
-every output at WC and the earliest at BC, and for every input the latest and
-earliest arrival that all paths from it still meet (its required times at WC
-and BC). `syn/pnr_interfaces.py` takes the connections between block ports
-from the RTL of the S=4 build, read by Yosys with every block as a black box,
-and checks setup and hold on each of them. It fails on a block without a final
-layout or port report, a line it cannot parse, an instance pin that is not a
-port of its layout or the reverse, logic between blocks, or a negative margin.
-Connections from a constant output or to an input that reaches no endpoint
-are counted as untimed. `PNR_WORK` points the target at another layout tree.
-The check assumes that:
+`syn/pnr_interfaces.py` takes the connections between block ports from the
+RTL of the S=4 build, read by Yosys with every block as a black box. The
+layout of each block instance is named from the parameters that slang
+elaborates for it, the way `syn/config.mk` names a layout from `BLOCK_PARAMS`
+(`htd_ram_1r1w_DEPTH_768_WIDTH_60`), and a name with no layout fails the
+check. For each of these layouts, `syn/pnr_interfaces.tcl` writes the latest
+arrival at every output at WC and the earliest at BC, and for every input the
+latest and earliest arrival that all paths from it still meet (its required
+times at WC and BC). It also writes the slowest slew of every port at WC and
+the fastest at BC.
 
-- the wire between two blocks has no delay, and each input sees the driving
-  cell of `syn/constraint.sdc`
+The port times are taken twice. The first run times the inputs with the
+driving cell of `syn/constraint.sdc` and gives the slews of the outputs. The
+second run times every input that another block drives at the slowest WC
+slew and the fastest BC slew of its drivers, rounded outwards to whole
+picoseconds, and the check reads this run. The drivers' slews are 36 ps to
+83 ps at WC, where the driving cell gives about 11 ps. On the 56 connections
+between `htd_reset_sync`, `htd_iter_ctrl`, `htd_qpp_agu` and `htd_output`,
+this moved the setup margins by -15.1 ps to -4.7 ps and the hold margins by
++0.9 ps to +5.9 ps.
+
+An output is written as constant only when a tie cell or a supply net drives
+it, and an input as unused only when no timing endpoint is in its fanout.
+Connections from a constant output or to an unused input are not timed.
+Setup and hold are checked separately on every other connection. The check
+fails on:
+
+- a layout or port report that is missing, or a flow run that fails
+- a line it cannot parse, or a time launched by any edge other than the
+  rising edge of `clk`
+- a report whose design is not the module of its block
+- an instance pin that is not a port of its layout, or the reverse
+- logic between blocks (a top-level `assign` counts as a wire)
+- a setup or hold time that is missing
+- a driver whose slew is slower at WC, or faster at BC, than the slew its
+  receiver was timed at
+- a negative margin
+
+`PNR_WORK` points the target at another layout tree. The check assumes that:
+
+- the wire between two blocks has no delay, and each output drives the 4 fF
+  load of `syn/constraint.sdc`
+- a cell's delay grows with its input slew, so the slowest slew is the worst
+  case for setup and the fastest for hold
 - the clock reaches the clock pin of every block at the same time
 - an input with a path to an output of its own block is held to its own input
   delays, because the arrival at that output was timed from them
