@@ -29,11 +29,12 @@ export SDC_FILE = $(HTD_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
 # Units past about 40,000 cells are laid out without the instances below, which are laid out on
-# their own, and one layout stands for all instances with the same parameters. The instances are
-# cut after elaboration rather than read as black boxes, because a black box takes the ports of
-# one parameter set, and the RAMs of htd_ext_mem come in two sizes.
+# their own, and one layout stands for all instances with the same parameters. A black box takes
+# the ports of one parameter set, which serves the lanes of the SISO array. The RAMs of
+# htd_ext_mem come in two sizes, so they are cut after elaboration instead.
 ifeq ($(BLOCK),htd_siso_array)
 HTD_CUT_MODULES = htd_siso
+export SYNTH_BLACKBOXES = $(HTD_CUT_MODULES)
 endif
 ifeq ($(BLOCK),htd_ext_mem)
 HTD_CUT_MODULES = htd_ram_1r1w
