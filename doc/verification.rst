@@ -97,7 +97,10 @@ Registers
        a full completion FIFO. ``LEVEL`` shows 16 slots and 16 completions, a
        further push fails, and aborts of their tags set ``ABORT_NO_MATCH``.
        Each pop moves one completion into the FIFO, and only then do the job
-       counters and ``STAT_CRC_PASS`` count it.
+       counters and ``STAT_CRC_PASS`` count it. A job that reports an even
+       number of halves moves in only after its CRC second pass, which at
+       S=4 can end after the drain reaches it, so its entry is awaited for
+       up to a job's cycle bound.
    * - ``reg_readonly_writes``
      - Writes of all ones and all zeros to every read-only register, with
        every readable register read before and after each write. The

@@ -586,11 +586,15 @@ HTD_TEST(reg_fifo_full_decoded, 400000) {
   }
 
   // DRAIN ONE POP AT A TIME
+  // A job that reports an even number of halves finishes only after the CRC second pass, which
+  // no port shows and which can outlast the drain at small S, so its entry gets a job's bound.
   for (int i = 0; i < kSlots; ++i) {
+    const JobData& job = *waiting[size_t(i)];
+    const bool second_pass = job.expect_status == JOB_OK && job.model.halves % 2 == 0;
     env.pop_completion();
-    counts.add(*waiting[size_t(i)]);
-    wait_level((uint32_t(kCompletionDepth) << 8) | uint32_t(kSlots - 1 - i), 64,
-               "after pop " + std::to_string(i + 1));
+    counts.add(job);
+    wait_level((uint32_t(kCompletionDepth) << 8) | uint32_t(kSlots - 1 - i),
+               second_pass ? job_cycles(job.desc) : 64, "after pop " + std::to_string(i + 1));
     check_counts(counts, "after pop " + std::to_string(i + 1));
   }
   env.set_polling(true);

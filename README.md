@@ -115,21 +115,18 @@ figure names the make target that measured it.
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` |
 | Full top-level list (78 tests) at the default build | pass | 78 of 78 | `make test` |
 | Top-level list at the eight further builds below | pass | 71 of 71 at each build, with the list as it was before the seven newest tests and on the RTL before the register fields were named and the acquisition control flops were reset. Not run on this RTL | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
-| Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24 | `soak_random +jobs=600 +seed=N` on the `make test-top` binary |
+| Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 438,087 to 547,493 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default) | `make perf` |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` |
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (450/452), 99.5% branches (591/594), 35 of 35 cover points, over the 78 tests | `make coverage` |
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32). The eqy proof of M32 holds for this RTL, and those of M26 and M28 ran on earlier RTL (`dv/mutants/equivalent.txt`) | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` |
-| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,827 cells, 71,285 flops, 191 macros, worst setup slack +161.4 ps, on the RTL before the register fields were named and the acquisition control flops were reset, not run on this RTL | `make synth` |
+| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 665,814 cells, 71,285 flops, 191 macros, worst setup slack +164.2 ps, 3.9 GiB peak memory | `make synth` |
 | Synthesis at S=4, same | 2604 ps | 278,610 cells, 33,418 flops, 37 macros, worst setup slack +152.0 ps | `make synth NUM_SISO=4` |
 | Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 7 of 13 blocks met on the RTL and constraints of this release (`htd_reset_sync`, `htd_iter_ctrl`, `htd_qpp_agu`, `htd_ext_mem`, the 768 x 60 RAM and `htd_output`, and `htd_crc` in an earlier run). `htd_llr_loader` missed setup at WC by 33.9 ps after global routing in its second attempt. The 24 x 128 RAM met only on the earlier constraints, and `htd_regs`, `htd_perm_net`, `htd_siso` and the shared part of `htd_siso_array` have no finished layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` |
 
-The S=4 synthesis and gate-level figures are from the netlist of this
-release's RTL. The S=16 synthesis, the soak seeds and the runs at the further
-builds are from the RTL before the register fields were named and the
-acquisition control flops were reset, and were not run again. CI runs the full top-level
+Every figure in this table is from the RTL of this release. CI runs the full top-level
 list at the default build, the subset of `dv/tb/tests_params.txt` at (4, 16,
 5) and (8, 64, 8) (`make test-params`), and the decode tests on the macro
 models at (4, 32, 6) and (8, 64, 8) (`make test-macros`). Lint covers the
@@ -145,10 +142,10 @@ Flops and macros come from `make synth`, which flattens the design, so its
 combinational cells carry no unit name. Cells come from synthesis of each unit
 as a block (`make pnr BLOCK=<unit> PNR_STEP=synth`, with `PNR_NUM_SISO=16` for
 the default build), where no logic is optimized across unit boundaries, so
-they add up to more than the flattened design (897,833 against 669,827 at
+they add up to more than the flattened design (897,833 against 665,814 at
 S=16, 332,993 against 278,610 at S=4). The S=16 cells of the SISO array's
-shared part, and the S=16 flops and macros, are from the RTL before the
-acquisition control flops were reset. The SISO array is its shared part plus
+shared part are from the RTL before the acquisition control flops were reset,
+and were not taken again. The SISO array is its shared part plus
 S lanes, and `htd_ext_mem` its shared part plus two extrinsic RAMs and four
 hard-decision buffers. The flattened netlist has 10 (S=16) and 14 (S=4) flops
 whose names carry no unit, the three of the reset synchronizer among them.
