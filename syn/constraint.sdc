@@ -23,8 +23,10 @@ set_output_delay -min 0 -clock clk [all_outputs]
 # - 32.22 ps, the fastest clock-to-output of a flop in the BC Liberty of the ASAP7 sequential
 #   cells (DFFHQNx1_ASAP7_75t_R, CLK rise to QN fall, 5 ps clock slew and 0.72 fF load, the
 #   smallest entry of the table)
-# - 22.90 ps, the earliest clock arrival in the final report of htd_reset_sync
+# - 22.90 ps, the earliest clock arrival in the final report of the single-port htd_reset_sync
 #   (clock_latency_bc_ps), the smallest of the blocks whose flops drive other units
+# The two-port synchronizer reaches its first flop at 22.78 ps, 0.12 ps earlier. The constraint is
+# kept, and make pnr-interfaces checks hold at the real arrivals of every connection.
 # The decoder's own ports (APB, LLR and hard-decision streams) are driven from outside the IP,
 # and rst_n is checked for recovery and removal from the edge itself, so these keep zero.
 set flop_clock_to_q_min 32.22

@@ -114,15 +114,16 @@ figure names the make target that measured it.
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` |
 | Full top-level list (78 tests) at the default build | pass | 78 of 78 | `make test` |
-| Top-level list at the eight further builds below | pass | 71 of 71 at each build, with the list as it was before the seven newest tests and on the RTL before the register fields were named and the acquisition control flops were reset. Not run on this RTL | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
+| Top-level list at the eight further builds below | pass | On this RTL, 78 of 78 at (16, 16, 7), (8, 32, 6), (16, 64, 5), (4, 32, 8), (16, 32, 8), (4, 16, 5) and (8, 64, 8) with the list before its packet-cut helper and the two tests pinned to the cycle, and 77 of 78 at (4, 64, 6), where `reg_fifo_full_decoded` waited 64 cycles for the entry of a two-half job whose CRC second pass had not ended. With that wait corrected, the current list passes 78 of 78 at (4, 64, 6), (4, 32, 8) and (4, 16, 5) | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` |
 | Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 438,087 to 547,493 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default) | `make perf` |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` |
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (450/452), 99.5% branches (591/594), 35 of 35 cover points, over the 78 tests | `make coverage` |
-| Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32). The eqy proof of M32 holds for this RTL, and those of M26 and M28 ran on earlier RTL (`dv/mutants/equivalent.txt`) | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` |
+| Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32). The eqy proofs of M26 and M32 hold for this RTL, and that of M28 ran on earlier RTL (`dv/mutants/equivalent.txt`) | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 665,814 cells, 71,285 flops, 191 macros, worst setup slack +164.2 ps, 3.9 GiB peak memory | `make synth` |
 | Synthesis at S=4, same | 2604 ps | 278,610 cells, 33,418 flops, 37 macros, worst setup slack +152.0 ps | `make synth NUM_SISO=4` |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 7 of 13 blocks met on the RTL and constraints of this release (`htd_reset_sync`, `htd_iter_ctrl`, `htd_qpp_agu`, `htd_ext_mem`, the 768 x 60 RAM and `htd_output`, and `htd_crc` in an earlier run). `htd_llr_loader` missed setup at WC by 33.9 ps after global routing in its second attempt. The 24 x 128 RAM met only on the earlier constraints, and `htd_regs`, `htd_perm_net`, `htd_siso` and the shared part of `htd_siso_array` have no finished layout (table below) | `make pnr BLOCK=...`, `make pnr-report` |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 10 of 13 blocks met on the RTL and constraints of this release (`htd_reset_sync`, `htd_regs`, `htd_iter_ctrl`, `htd_qpp_agu`, `htd_perm_net`, `htd_siso`, `htd_ext_mem`, the 768 x 60 RAM, `htd_crc` and `htd_output`). `htd_llr_loader` missed setup at WC by 33.9 ps after global routing in its second attempt. The shared part of `htd_siso_array` was stopped in detailed routing, and the 24 x 128 RAM met only on the earlier constraints (table below) | `make pnr BLOCK=...`, `make pnr-report` |
+| Connections between laid-out blocks | no negative setup or hold margin | worst setup margin -145.4 ps, on the 1,248 job ring connections from `htd_regs` into `htd_iter_ctrl`, all below zero. The other connections checked have at least +235.4 ps of setup margin and +32.0 ps of hold margin, over 2,848 connections, but 197 of them into the extrinsic RAMs were timed at a slew their driver does not give. The 7,228 connections of the blocks without a final layout are not checked | `make pnr-interfaces` |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` |
 
@@ -183,10 +184,16 @@ fast corner:
   (`DFFHQNx1_ASAP7_75t_R`, CLK rise to QN fall at 5 ps clock slew and
   0.72 fF, the smallest entry of its table in the BC Liberty of the
   sequential cells)
-- 22.90 ps, the earliest clock arrival in `htd_reset_sync` (column
-  `clk_bc_min` of `make pnr-report`), the smallest of the blocks whose flops
-  drive other units (53.73 ps in `htd_ext_mem`, 53.95 ps in
-  `htd_iter_ctrl`, 60.12 ps in `htd_qpp_agu`, 65.98 ps in `htd_output`)
+- 22.90 ps, the earliest clock arrival in the single-port layout of
+  `htd_reset_sync` (column `clk_bc_min` of `make pnr-report`), the smallest
+  of the blocks whose flops drive other units
+
+The two-port synchronizer that the top instantiates, laid out for this
+release, reaches its first flop at 22.78 ps, so the sum of the two bounds is
+55.00 ps, 0.12 ps under the constraint. The other blocks that drive units
+reach theirs at 53.95 ps (`htd_iter_ctrl`) or later. `make pnr-interfaces`
+checks the hold of every connection between laid-out blocks against the
+real arrivals instead (below).
 
 The decoder's own inputs (APB, LLR stream and `hard_tready`) are driven from
 outside the IP and keep a zero minimum delay, and so do the outputs. `rst_n`
@@ -202,22 +209,22 @@ above, unless it says otherwise.
 
 | Block | Cells | Area (um^2) | Routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | Reset recovery / removal (ps) | Peak memory (GiB) | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `htd_reset_sync` | 21 | 2.4 | all | 0 | +1345.1 / +15.1 | +1462.5 / +4.3 | +1528.7 / +4.3 | 0.92 | met |
-| `htd_regs` | 12,843 at synthesis |  |  |  |  |  |  |  | not finished, stopped in detailed routing for memory |
-| `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis |  |  |  | -33.9 / +1.9 after global routing |  |  |  | setup missed at WC, second attempt, not detail-routed |
+| `htd_reset_sync`, two ports | 25 | 2.8 | all | 0 | +1358.7 / +17.3 | +1469.4 / +6.0 | +1527.3 / +6.0 | 0.92 | met |
+| `htd_regs` | 14,624 | 1989.7 | all | 0 | +16.6 / +34.3 | +285.6 / +23.1 | +986.6 / +41.7 | 5.60 | met |
+| `htd_llr_loader` (8 `fakeram7_256x256`) | 28,713 at synthesis |  |  |  | -33.9 / +1.9 after global routing |  |  |  | setup missed at WC in the second attempt, not detail-routed |
 | `htd_iter_ctrl` | 5,454 | 501.6 | all | 0 | +131.1 / +13.3 | +348.4 / +13.2 | +1247.8 / +13.2 | 3.17 | met |
 | `htd_qpp_agu` | 2,967 | 389.3 | all | 0 | +1007.7 / +9.2 | +1319.4 / +14.6 | +1369.4 / +14.6 | 2.34 | met |
-| `htd_perm_net` | 15,983 at synthesis |  |  |  |  |  |  |  | not finished, stopped in detailed routing for memory |
-| `htd_siso` (3 `fakeregfile_64x64`) | 34,233 at synthesis |  |  |  |  |  |  |  | not finished, stopped in global routing for memory |
-| `htd_siso_array` without its lanes (5 `fakeregfile_128x64`) | 16,038 at synthesis |  |  |  |  |  |  |  | not finished, stopped in global routing for memory |
-| `htd_ext_mem` without its RAMs | 2,963 | 275.1 | all | 0 | +141.9 / +7.7 | +323.3 / +16.1 | +1262.2 / +16.1 | 2.98 | met |
-| `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | not recorded | met on the earlier constraints, not run on these |
+| `htd_perm_net` | 17,204 | 2405.8 | all | 0 | +854.4 / +61.3 | +1216.7 / +39.3 | +1400.6 / +41.1 | 5.92 | met |
+| `htd_siso` (3 `fakeregfile_64x64`) | 38,812 | 5297.6 | all | 0 | +55.6 / +101.4 | +822.6 / +23.4 | no reset | 10.90 | met |
+| `htd_siso_array` without its lanes (5 `fakeregfile_128x64`) | 16,038 at synthesis |  |  |  |  |  |  | 8.0 when stopped | not finished, stopped in detailed routing |
+| `htd_ext_mem` without its RAMs | 3,960 | 362.2 | all | 0 | +28.4 / +10.2 | +284.5 / +20.9 | +1184.1 / +20.9 | 4.80 | met |
+| `htd_ram_1r1w` 24 x 128, hard-decision buffer | 24,056 | 3119.7 | all | 0 | +410.7 / +102.6 | +1025.0 / +30.9 | no reset | not recorded | met on the earlier constraints, stopped in global routing on these |
 | `htd_ram_1r1w` 768 x 60, extrinsic RAM (6 macros) | 2,001 | 1846.6 | all | 0 | +756.2 / +72.2 | +1121.8 / +24.0 | no reset | 2.63 | met, macros placed by `syn/macros_ram_768x60.tcl` |
-| `htd_crc` | 19,810 | 2680.4 | all | 0 | +901.3 / +49.7 | +1244.5 / +36.3 | +1235.6 / +39.1 | 6.84 | met on this RTL and these constraints in an earlier run whose reports are not kept, a second run was stopped in placement |
+| `htd_crc` | 19,810 | 2680.4 | all | 0 | +901.3 / +49.7 | +1244.5 / +36.3 | +1235.6 / +39.1 | 6.84 | met |
 | `htd_output` | 5,620 | 700.0 | all | 0 | +1093.7 / +10.6 | +1356.7 / +7.4 | +1438.0 / +13.7 | 3.02 | met |
 
-`make pnr-report` reads the six blocks that met in this table's runs and
-fails, as it must, on the others. What happened to them:
+`make pnr-report` reads every block of the table and fails, as it must, on
+those without a passing layout. Notes on the blocks:
 
 - `htd_llr_loader` met setup at global routing in its first attempt on this
   RTL and these constraints, and was stopped by the kernel at 16.4 GiB in
@@ -229,28 +236,38 @@ fails, as it must, on the others. What happened to them:
   against the 40% output budget. Detailed routing was not run. Registering
   the select at the output, or placing the tail registers and their pins
   together, would recover it.
-- `htd_siso` and the shared part of `htd_siso_array` were laid out beside
-  six other blocks and stopped in global routing when the machine ran out of
-  memory. Neither has a layout of this RTL. The earlier lane (three
-  `fakeregfile_32x46`, no acquisition) missed hold at BC by 8.7 ps on the
-  earlier constraints.
-- `htd_regs` and `htd_perm_net` were stopped in detailed routing for the same
-  reason. On the earlier constraints, with zero minimum input delays, both
-  met (`htd_regs` on the RTL before its register fields were named, +34.4 ps
-  setup at WC, `htd_perm_net` on this RTL, +835.6 ps).
-- `htd_crc` met on this RTL and these constraints in an earlier run (1,993
-  hold buffers). Its reports were not kept, and the second run was stopped.
-- The 24 x 128 hard-decision RAM met on the earlier constraints and was not
-  run on these.
+- `htd_siso` and the shared part of `htd_siso_array` were laid out one
+  beside the other after the smaller blocks had finished. The lane met in
+  four iterations of detailed routing, where the earlier lane (three
+  `fakeregfile_32x46`, no acquisition) had missed hold at BC by 8.7 ps on the
+  earlier constraints. The shared part met setup and hold after global
+  routing (427 hold buffers) and was stopped in the third iteration of
+  detailed routing with 1,293 violations left (1,321 after the second), at
+  8.0 GiB, to free the machine for the release's CI run.
+- `htd_ext_mem` was laid out again. Its earlier layout read every
+  `htd_ram_1r1w` instance as a black box with the ports of the 768 x 60 RAM,
+  so its ports to the four 24 x 128 hard-decision RAMs had 60 data and 10
+  address bits instead of 128 and 5. `make pnr-interfaces` found the
+  mismatch. The RAMs are now cut after elaboration with their own ports, and
+  the die is sized for the 3,141 pins that this gives (5% utilization).
+  The shared part has 3,132 cells at synthesis at S=4 and 8,853 at S=16, and
+  the cells of `htd_ext_mem` in the table of cells per unit are from before
+  this change (2,463 cells in the shared part at S=4).
+- `htd_reset_sync` was laid out again with the two ports that the top
+  instantiates, where its earlier layout had the module's default of one.
+- The 24 x 128 hard-decision RAM met on the earlier constraints. Its run on
+  these constraints was stopped in global routing to leave memory to the
+  SISO blocks, and it has no layout on them.
 - The 768 x 60 extrinsic RAM needs its macros in one row
   (`syn/macros_ram_768x60.tcl`), because the macro placer's two rows put
   180 ps of clock latency on them, and a hold-buffer limit of 100%, because
   its inputs go straight to the write ports of six register files with a
-  50 ps hold time. It met on the first run of this configuration.
+  50 ps hold time.
 - `htd_iter_ctrl` missed setup by 26.3 ps on the earlier constraints with 40%
   of the period budgeted on the job ring inputs, on the path through the
   next-job configuration to `ctrl_next_cfg`. With the 10% budget of those
-  inputs it met.
+  inputs it met, but `htd_regs` does not deliver the ring within that budget
+  (below).
 
 The port budgets alone do not make a connection between two blocks fit one
 period, so `make pnr-interfaces` times every such connection after layout.
@@ -304,20 +321,49 @@ fails on:
 - one layout stands for every instance with the same parameters (one
   `htd_siso` for the four lanes, one RAM layout for each size)
 
+On the layouts of this release the check fails. Of 10,756 connections it timed
+2,848 for setup and hold, 143 come from constant outputs and 537 go to unused
+inputs, and the 7,228 others lead to or from `htd_llr_loader`, the shared
+part of `htd_siso_array` (which every lane connects to) or the 24 x 128 RAM,
+which have no final layout. It reports:
+
+- A setup miss on all 1,248 job ring connections from `htd_regs` into
+  `htd_iter_ctrl`, by 52.6 ps to 145.4 ps. `htd_regs` drives the ring from
+  flops, but its outputs arrive up to 406.4 ps after the edge at WC, while
+  `htd_iter_ctrl` was timed with 10% of the period (260.4 ps) on those inputs,
+  which reach `ctrl_next_cfg` through logic (see Known issues).
+- 197 connections whose driver slew lies outside the slews their receiver
+  was timed at (194 at BC, 3 at WC), from `htd_ext_mem` into the extrinsic
+  RAMs. Those outputs are driven through logic from `htd_ext_mem`'s own
+  inputs, so their slews move when the second run changes the input slews.
+  The RAM's `write_addr[8]` was timed at a BC slew of 61 ps from the first
+  run, where its driver gives 21.4 ps in the second, so the hold margins of
+  these connections are optimistic. A third run would settle them, and the
+  check does not take one.
+
+Apart from these, every connection checked meets setup with at least
+235.4 ps (the extrinsic RAM read data into `htd_ext_mem`) and hold with at
+least 32.0 ps (the in-service flag of `htd_reset_sync` into `htd_regs`).
+
 ## Known issues
 
 - The layout of the S=4 build is incomplete (`make pnr`, table under
-  Layout). 7 of its 13 blocks met every criterion on the RTL and constraints
-  of this release. `htd_llr_loader` missed setup at WC by 33.9 ps on its
-  `loader_siso_tail` outputs after global routing in its second attempt.
-  `htd_siso`, the shared part of `htd_siso_array`, `htd_regs` and
-  `htd_perm_net` were stopped in global or detailed routing to free memory,
-  and the 24 x 128 hard-decision RAM met only on the earlier constraints
-  with zero minimum input delays.
-- Each layout block is timed with budgets on its ports, and the assembled
-  units have not been timed together after layout. The minimum delay of the
-  unit inputs assumes that the clock reaches the clock pin of every unit at
-  the same time.
+  Layout). 10 of its 13 blocks met every criterion on the RTL and
+  constraints of this release. `htd_llr_loader` missed setup at WC by
+  33.9 ps on its `loader_siso_tail` outputs after global routing in its
+  second attempt. The shared part of `htd_siso_array` met after global
+  routing and was stopped in detailed routing with 1,293 violations left.
+  The 24 x 128 hard-decision RAM met only on the earlier constraints with
+  zero minimum input delays.
+- The job ring that `htd_regs` drives into `htd_iter_ctrl` misses setup
+  between the two layouts by up to 145.4 ps (`make pnr-interfaces`). The ring
+  outputs leave flops of `htd_regs` but arrive up to 406.4 ps after the edge
+  at WC, and `htd_iter_ctrl` needs them within the 10% budget of 260.4 ps,
+  because they feed the next-job configuration (below). Connections to
+  the blocks without a final layout are not timed, the wire between blocks
+  is taken as ideal and the clock as reaching every block at the same time,
+  and 197 connections into the extrinsic RAMs were timed at a slew that
+  their driver does not give, so their hold margins are optimistic.
 - Hold repair still pads the decoder's own inputs and `rst_n`, whose minimum
   delays are zero, and every unit input whose registers the block's clock
   reaches more than 55.12 ps after the edge. `htd_crc` took 1,993 hold
@@ -329,8 +375,10 @@ fails on:
   and the loader's walker, which add their own logic in the same cycle. The
   block layouts time it with 10% of the period on the ring inputs, because
   `htd_regs` drives them from flops, and it missed setup by 26.3 ps when 40%
-  was budgeted. Computing P, the segment length and the last step once at
-  push and storing them with the slot would leave only a select from flops.
+  was budgeted. The laid-out `htd_regs` does not meet that 10% (the job
+  ring item above). Computing P, the segment length and the last step once at push and
+  storing them with the slot, and registering the ring inputs in
+  `htd_iter_ctrl`, would leave only a select from flops.
 - The interface specification does not give in port events the placement
   of a `sop` beat that waits for a channel buffer side, nor the finish of a
   job aborted while loaded or decoding, so no test pins an abort or a
@@ -350,8 +398,10 @@ fails on:
 Every feature of the specification is built and tested at the top level (the
 table "Features and their tests" in `doc/verification.rst`), and the
 known-issues list holds no data corruption and no hang. The coding loss meets
-its target at both sizes and both seeds. The release is not named 1.0,
-because the layout of the S=4 build is incomplete: `htd_llr_loader` misses
-setup at WC, and `htd_siso`, the shared part of `htd_siso_array`, `htd_regs`,
-`htd_perm_net` and the 24 x 128 RAM have no passing layout of this RTL on
-these constraints (table under Layout).
+its target at both sizes and both seeds, and the gate-level checks pass on
+the S=4 netlist of this RTL. The release is not named 1.0, because the layout
+of the S=4 build does not meet every criterion: `htd_llr_loader` misses setup at WC in its second attempt,
+the shared part of `htd_siso_array` has no finished layout,
+the 24 x 128 RAM met only on the earlier constraints, and `make
+pnr-interfaces` finds the job ring from `htd_regs` into `htd_iter_ctrl` up to
+145.4 ps short of setup (table under Layout, Known issues).
