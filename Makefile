@@ -119,7 +119,8 @@ synth:
 
 # Layout of the S=4 build, one block at a time. PNR_STEP=synth stops after synthesis, and
 # BLOCK_PARAMS gives the parameters of a block laid out with other than its defaults (NUM_PORTS 2,
-# DEPTH 24 WIDTH 128). PNR_NUM_SISO=16 with PNR_STEP=synth gives the cells of a unit of the default build.
+# DEPTH 24 WIDTH 128). PNR_NUM_SISO=16 with PNR_STEP=synth gives the cells of a unit of the
+# default build.
 BLOCK ?= htd_turbo_decoder
 PNR_STEP ?= finish
 PNR_NUM_SISO ?= 4

@@ -353,8 +353,9 @@ def number(value):
 
 # INPUT SLEWS
 # Each input of a layout is timed at the slowest slew at WC and the fastest at BC of the outputs
-# that drive it in any of its instances, rounded outwards to whole picoseconds. The rounding
-# leaves room for the small change that the new input slews make at feed-through outputs.
+# that drive it in any of its instances, rounded outwards to whole picoseconds. An output driven
+# through logic from its block's inputs changes slew when the second pass retimes those inputs,
+# by far more than the rounding, and the check then fails on that connection.
 def input_slews(connections, layouts, reports):
     slews = collections.defaultdict(dict)
     for driver, receiver in connections:
