@@ -5,6 +5,7 @@ rtl/htd_reset_sync.sv
 rtl/htd_ram_1rw.sv
 rtl/htd_ram_1r1w.sv
 rtl/htd_fifo.sv
+rtl/htd_job_ring.sv
 rtl/htd_regs.sv
 rtl/htd_llr_walker.sv
 rtl/htd_llr_place.sv

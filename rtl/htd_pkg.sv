@@ -166,6 +166,26 @@ package htd_pkg;
   } job_cfg_t;
 
   // PER-HALF CONFIGURATION
+  // Geometry of a job, computed once at push
+  typedef struct packed {
+    log2p_t   log2p;
+    blk_len_t seg_len;    // M = K / P
+    step_t    last_step;  // L - 1, radix-4 steps per lane minus one
+  } geom_t;
+
+  // Slot read by the controller
+  typedef struct packed {
+    desc_t desc;
+    geom_t geom;
+  } slot_entry_t;
+
+  // Slot read by the loader
+  typedef struct packed {
+    tag_t     tag;
+    log2p_t   log2p;
+    blk_len_t seg_len;
+  } load_entry_t;
+
   typedef struct packed {
     half_count_t half;           // 0-based half index in the job
     logic        interleaved;    // code 2 in QPP order
@@ -274,6 +294,14 @@ package htd_pkg;
       end
     end
     return best;
+  endfunction
+
+  function automatic geom_t job_geometry(blk_len_t k);
+    geom_t geom;
+    geom.log2p = select_log2p(k);
+    geom.seg_len = k >> geom.log2p;
+    geom.last_step = step_t'((geom.seg_len >> 1) - 1'b1);
+    return geom;
   endfunction
 
 endpackage

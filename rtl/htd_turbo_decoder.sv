@@ -44,14 +44,14 @@ module htd_turbo_decoder
   logic [NUM_PORTS-1:0] reset_in_service;
 
   // JOB RING
-  desc_t [QUEUE_DEPTH-1:0] regs_slot_desc;
+  tag_t [QUEUE_DEPTH-1:0] regs_slot_tag;
   logic [QUEUE_DEPTH-1:0] regs_slot_done;
   logic [QUEUE_DEPTH-1:0] regs_slot_abort;
-  // verilator lint_off UNUSEDSIGNAL
-  // The loader walks the ring from its own pointer, so no unit reads the head.
-  qptr_t regs_q_head;
-  // verilator lint_on UNUSEDSIGNAL
   qptr_t regs_q_tail;
+  slot_t loader_regs_read_slot;
+  load_entry_t regs_loader_cur;
+  load_entry_t regs_loader_next;
+  slot_entry_t regs_ctrl_next;
   logic loader_regs_finish_valid;
   finish_t loader_regs_finish;
   logic ctrl_regs_finish_valid;
@@ -155,11 +155,15 @@ module htd_turbo_decoder
       .apb_prdata                (apb_prdata),
       .apb_pslverr               (apb_pslverr),
       .irq                       (irq),
-      .regs_slot_desc            (regs_slot_desc),
+      .regs_slot_tag             (regs_slot_tag),
       .regs_slot_done            (regs_slot_done),
       .regs_slot_abort           (regs_slot_abort),
-      .regs_q_head               (regs_q_head),
       .regs_q_tail               (regs_q_tail),
+      .loader_regs_read_slot     (loader_regs_read_slot),
+      .regs_loader_cur           (regs_loader_cur),
+      .regs_loader_next          (regs_loader_next),
+      .loader_regs_job_slot      (loader_ctrl_job_slot),
+      .regs_ctrl_next            (regs_ctrl_next),
       .loader_regs_finish_valid  (loader_regs_finish_valid),
       .loader_regs_finish        (loader_regs_finish),
       .ctrl_regs_finish_valid    (ctrl_regs_finish_valid),
@@ -188,10 +192,13 @@ module htd_turbo_decoder
       .llr_tdata                 (llr_tdata),
       .llr_tuser                 (llr_tuser),
       .llr_tlast                 (llr_tlast),
-      .regs_slot_desc            (regs_slot_desc),
+      .regs_slot_tag             (regs_slot_tag),
       .regs_slot_done            (regs_slot_done),
       .regs_slot_abort           (regs_slot_abort),
       .regs_q_tail               (regs_q_tail),
+      .loader_regs_read_slot     (loader_regs_read_slot),
+      .regs_loader_cur           (regs_loader_cur),
+      .regs_loader_next          (regs_loader_next),
       .loader_regs_finish_valid  (loader_regs_finish_valid),
       .loader_regs_finish        (loader_regs_finish),
       .loader_regs_reserve_valid (loader_regs_reserve_valid),
@@ -218,7 +225,7 @@ module htd_turbo_decoder
   htd_iter_ctrl u_iter_ctrl (
       .clk                       (clk),
       .rst_n                     (rst_n_sync),
-      .regs_slot_desc            (regs_slot_desc),
+      .regs_ctrl_next            (regs_ctrl_next),
       .regs_slot_abort           (regs_slot_abort),
       .ctrl_regs_finish_valid    (ctrl_regs_finish_valid),
       .ctrl_regs_finish          (ctrl_regs_finish),

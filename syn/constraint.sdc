@@ -42,14 +42,6 @@ if {[llength $unit_inputs] > 0} {
   set_input_delay -min $io_min -clock clk $unit_inputs
 }
 
-# JOB RING INPUTS
-# htd_regs drives the ring exports straight from its flops, so a unit that reads them sees only the
-# clock-to-output and wire delay, taken as 10% of the period.
-set ring_inputs [get_ports -quiet {regs_slot_desc* regs_slot_done* regs_slot_abort* regs_q_head* regs_q_tail*}]
-if {[llength $ring_inputs] > 0} {
-  set_input_delay -max [expr {$clk_period * 0.1}] -clock clk $ring_inputs
-}
-
 # RESET
 # Where the block holds the reset synchronizer, rst_n is asynchronous to clk and reaches only the
 # synchronizer's asynchronous clears, so paths from it are not timed. In a unit, rst_n is the
