@@ -321,3 +321,99 @@ faults, and the others are cases found sound.
      - None needed. The pair is one backward recursion from a stored vector,
        all zero or the tail metrics, which the z3 start checks cover.
      - ``make formal`` (metric bound), model bound sweep in ``make test``
+
+Job ring read ports
+-------------------
+
+The job ring stopped exporting its 16 descriptors. The controller and the
+loader read the slot they need through registered read ports that read ahead,
+the geometry of a job (P, M and the last radix-4 step) is stored at push, and
+the loader drives its handover and tail outputs from flops. Before the RTL,
+the cases below were worked cycle by cycle through the plan of the change. The
+first two rows are faults, and the others are cases found sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - An abort write of tag t in the cycle in which a ``sop`` beat cuts the
+       loading job with tag t. The ring flags reach the loader, the loader
+       raises the input error, and the ring must drop that job from the
+       abort's candidates and pick another one, all in one cycle. With the
+       common port budget on both units the chain has no time of its own.
+     - Timing
+     - The placement events keep their cycle, because the specification fixes
+       both outcomes in that cycle. ``syn/constraint.sdc`` gives the ring's
+       placement event inputs a named budget that follows from the loader's
+       output budget.
+     - ``abort_at_sop_cut``, ``abort_at_input_error``, ``make synth``,
+       ``make pnr-interfaces``
+   * - Reset in the cycle of a take with the new handover valid flop outside
+       the reset. A 1 after reset takes a job that does not exist.
+     - Hang, data corruption
+     - Every new control flop of the loader and the controller is reset. Only
+       the read-port data registers have no reset.
+     - ``reset_at_take``, ``make gate-reset``
+   * - K=6144 at S=4. The geometry at push must cap P at the build's SISO
+       count and size M and the last step for it.
+     - None found
+     - None needed. The package function takes the build's ``NUM_SISO``, and
+       ``blk_len_t`` and ``step_t`` are sized for it.
+     - ``p_change_back_to_back`` at the further builds, ring unit testbench
+   * - Abort of the next job in its take cycle, and in the cycle before, in
+       which the controller's read port registers its slot. The abort changes
+       only the flag, which the controller selects from the ring's flag vector
+       by its own slot flop, so it is seen in the cycle it is today.
+     - None found
+     - None needed
+     - ``abort_next_at_take``
+   * - The controller's read port addresses the slot before the take. The
+       handover side flips only after a take, the ready is low in the cycle
+       after a take, and a side's slot is written at its load start, at least
+       seven cycles before the side is loaded. A live slot's descriptor never
+       changes.
+     - None found
+     - None needed. The controller checker asserts the slot's stability and
+       the ring checker the port's contents.
+     - Bound checkers in every top-level test
+   * - A push into a slot freed in the cycle in which the next slot is read,
+       with the ring full and one short of full. A push in the retire cycle
+       sees the full ring and is refused. A push in the cycle after writes the
+       freed slot, which only the loader's port can address, and the bypass
+       gives the entry in the cycle the job becomes expected.
+     - None found
+     - None needed
+     - ``push_at_free_read``
+   * - The loader's pointer advancing in consecutive cycles (rejected jobs,
+       queued aborts and the input errors before a later job's packet), a push
+       in the cycle the pointer reaches the tail or the cycle after, the wrap
+       from slot 15 to slot 0, and the first cycles after reset.
+     - None found
+     - None needed. The next-slot register is written at every edge, and the
+       loader uses it in the cycle after an advance.
+     - ``frame_later_job``, ``frame_rejected_desc``, ``mixed_random``,
+       loader unit testbench
+   * - Back-to-back jobs whose P changes (K=40 after K=6144 and the reverse),
+       and a completion FIFO held full in the cycle of a take. No per-job
+       state is shared between the two jobs, and the take does not depend on
+       the retire.
+     - None found
+     - None needed
+     - ``p_change_back_to_back``, ``comp_full_at_take``
+   * - The tail register. The configuration of a new job changes in the cycle
+       of its first half start, and the tail unit computes its first step one
+       cycle later, when the register already holds the new side's tail.
+     - None found
+     - None needed
+     - ``uc1_throughput``, ``corner_p_change``
+   * - Port cycles. The placement events stay decided in their cycle,
+       ``llr_tready`` is unchanged and the geometry is written from the staging
+       registers in the access cycle of the push, so no cycle of
+       ``doc/interface.rst`` moves.
+     - None found
+     - None needed
+     - Every top-level test pinned to the cycle
