@@ -47,7 +47,12 @@ if {[llength $unit_inputs] > 0} {
 # the specification fixes the cycle of an input error against an abort write. The chain runs from
 # ring flops through the loader and back into the ring, so the ring's event inputs arrive when the
 # loader's 40% output budget lets them leave, at 60% of the period.
-set placement_events [get_ports -quiet {loader_regs_*}]
+set placement_events {}
+foreach port [all_inputs -no_clocks] {
+  if {[regexp {^loader_regs_(finish|reserve|free|unknown_packet)} [get_name $port]]} {
+    lappend placement_events $port
+  }
+}
 if {[llength $placement_events] > 0} {
   set_input_delay -max [expr {$clk_period * (1.0 - $io_budget)}] -clock clk $placement_events
 }
