@@ -63,6 +63,7 @@ module htd_llr_loader
   qptr_t place_expected;
   logic [NUM_SIDES-1:0] place_side_free;
   logic [NUM_SIDES-1:0] place_side_loading;
+  logic [NUM_SIDES-1:0] place_side_loaded;
   logic [NUM_SIDES-1:0] place_side_decode;
   logic rows_tail_valid;
   side_t rows_tail_side;
@@ -152,6 +153,7 @@ module htd_llr_loader
       .place_expected            (place_expected),
       .place_side_free           (place_side_free),
       .place_side_loading        (place_side_loading),
+      .place_side_loaded         (place_side_loaded),
       .place_side_decode         (place_side_decode)
   );
 
@@ -245,6 +247,12 @@ module htd_llr_loader
       .chan_out_pair        (chan_out_pair)
   );
 
-  assign loader_siso_tail = rows_tail[ctrl_job_cfg.side];
+  // TAIL OUTPUT
+  // The side changes in the cycle of the new job's first half start, and the
+  // tail unit takes its first step a cycle later, from this register.
+  always_ff @(posedge clk) begin
+    loader_siso_tail <= rows_tail[ctrl_job_cfg.side];
+  end
+
 
 endmodule

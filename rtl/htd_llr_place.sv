@@ -54,6 +54,7 @@ module htd_llr_place
     output qptr_t                 place_expected,
     output logic  [NUM_SIDES-1:0] place_side_free,
     output logic  [NUM_SIDES-1:0] place_side_loading,
+    output logic  [NUM_SIDES-1:0] place_side_loaded,
     output logic  [NUM_SIDES-1:0] place_side_decode
 );
 
@@ -80,6 +81,7 @@ module htd_llr_place
   side_state_e [NUM_SIDES-1:0] side_state_q;
   side_state_e [NUM_SIDES-1:0] side_state_d;
   slot_t [NUM_SIDES-1:0] side_slot_q;
+  slot_t [NUM_SIDES-1:0] side_slot_d;
   logic loaded_q;  // side state follows the last row writes by a cycle
   side_t loaded_side_q;
 
@@ -259,9 +261,11 @@ module htd_llr_place
   end
 
   // SIDES
-  logic handover_fire;
+  logic  handover_fire;
+  side_t handover_side_d;
 
-  assign handover_fire = loader_ctrl_job_valid && ctrl_loader_job_ready;
+  assign handover_fire   = loader_ctrl_job_valid && ctrl_loader_job_ready;
+  assign handover_side_d = handover_fire ? !handover_side_q : handover_side_q;
 
   always_comb begin
     side_state_d = side_state_q;
@@ -281,6 +285,13 @@ module htd_llr_place
       if (load_fail && (load_side_q == side_t'(s))) begin
         side_state_d[s] = SIDE_FREE;
       end
+    end
+  end
+
+  always_comb begin
+    side_slot_d = side_slot_q;
+    if (load_start) begin
+      side_slot_d[load_side_q] = expected_slot;
     end
   end
 
@@ -308,6 +319,22 @@ module htd_llr_place
     end
   end
 
+  // HAND-OVER OUTPUTS
+  // Registered from the next state of the sides, so they change in the same
+  // cycle as the side flops.
+  logic  job_valid_q;
+  slot_t job_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid_q <= 1'b0;
+      job_slot_q  <= '0;
+    end else begin
+      job_valid_q <= (side_state_d[handover_side_d] == SIDE_LOADED);
+      job_slot_q  <= side_slot_d[handover_side_d];
+    end
+  end
+
   // OUTPUTS
   assign loader_regs_finish_valid = finish_valid;
   assign loader_regs_finish.slot = expected_slot;
@@ -322,8 +349,8 @@ module htd_llr_place
   assign loader_regs_free_all = free_all;
   assign loader_regs_unknown_packet = unknown_packet;
 
-  assign loader_ctrl_job_valid = (side_state_q[handover_side_q] == SIDE_LOADED);
-  assign loader_ctrl_job_slot = side_slot_q[handover_side_q];
+  assign loader_ctrl_job_valid = job_valid_q;
+  assign loader_ctrl_job_slot = job_slot_q;
   assign loader_ctrl_job_side = handover_side_q;
 
   assign place_walk_start = load_start;
@@ -340,6 +367,7 @@ module htd_llr_place
     for (int unsigned s = 0; s < NUM_SIDES; s++) begin
       place_side_free[s] = (side_state_q[s] == SIDE_FREE);
       place_side_loading[s] = (side_state_q[s] == SIDE_LOADING);
+      place_side_loaded[s] = (side_state_q[s] == SIDE_LOADED);
       place_side_decode[s] = (side_state_q[s] == SIDE_DECODE);
     end
   end

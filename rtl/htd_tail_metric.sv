@@ -46,8 +46,9 @@ module htd_tail_metric
   metric_vec_t [TAIL_STEPS-1:0] step_metric_q;
 
   // RUN COUNTER
-  // The stages run for three cycles after the half start, which is after the loader has switched
-  // the tail registers to the half's side.
+  // The stages run for the three cycles after the half start. The loader registers its tail
+  // output from the job's side, which changes with the job's first half start, so the first stage
+  // already reads the new side.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_count_q <= '0;

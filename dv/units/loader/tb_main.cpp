@@ -254,6 +254,7 @@ class Bench {
     taken_.clear();
     checks_.clear();
     active_ = false;
+    tail_job_ = nullptr;
     next_side_ = 0;
   }
 
@@ -484,17 +485,18 @@ class Bench {
       next_side_ ^= 1;
     }
 
-    // Tail registers of the side being decoded
-    if (active_) {
+    // Tail registers of the side decoded in the last cycle
+    if (tail_job_ != nullptr) {
       for (int i = 0; i < kTailLlrs; ++i) {
         int got = Signed(top_->tail[i]);
-        int want = Saturate(current_.job->tail[i]);
+        int want = Saturate(tail_job_->tail[i]);
         if (got != want) {
-          Fail("job %d tail LLR %d is %d, expected %d", current_.job->id, i, got, want);
+          Fail("job %d tail LLR %d is %d, expected %d", tail_job_->id, i, got, want);
           break;
         }
       }
     }
+    tail_job_ = active_ ? current_.job : nullptr;
 
     // Read port
     while (!checks_.empty() && checks_.front().due == cycle_) {
@@ -563,6 +565,7 @@ class Bench {
   std::deque<Taken> taken_;
   bool active_ = false;
   Taken current_;
+  const Job* tail_job_ = nullptr;
   int half_index_ = 0;
   int step_ = 0;
   int gap_ = 0;
