@@ -53,25 +53,27 @@ module htd_llr_loader_checker
     input llr_t       [TAIL_LLRS-1:0] loader_siso_tail,
 
     // INTERNAL
-    input logic  [FIFO_COUNT_WIDTH-1:0] fifo_count,
-    input logic                         fifo_place_valid,
-    input logic                         place_fifo_pop,
-    input qptr_t                        place_expected,
-    input logic  [       NUM_SIDES-1:0] place_side_free,
-    input logic  [       NUM_SIDES-1:0] place_side_loading,
-    input logic  [       NUM_SIDES-1:0] place_side_decode,
-    input logic                         rows_chan_now_valid,
-    input side_t                        rows_chan_now_side,
-    input lane_t                        rows_chan_now_lane,
-    input logic                         rows_chan_late_valid,
-    input side_t                        rows_chan_late_side,
-    input lane_t                        rows_chan_late_lane,
-    input logic                         rows_tail_valid,
-    input side_t                        rows_tail_side,
-    input logic                         chan_read_valid,
-    input side_t                        chan_read_side,
-    input logic                         chan_out_load,
-    input logic  [  PAIR_SEL_WIDTH-1:0] chan_out_pair
+    input logic  [FIFO_COUNT_WIDTH-1:0]                fifo_count,
+    input logic                                        fifo_place_valid,
+    input logic                                        place_fifo_pop,
+    input qptr_t                                       place_expected,
+    input logic  [       NUM_SIDES-1:0]                place_side_free,
+    input logic  [       NUM_SIDES-1:0]                place_side_loading,
+    input logic  [       NUM_SIDES-1:0]                place_side_loaded,
+    input logic  [       NUM_SIDES-1:0]                place_side_decode,
+    input logic                                        rows_chan_now_valid,
+    input side_t                                       rows_chan_now_side,
+    input lane_t                                       rows_chan_now_lane,
+    input logic                                        rows_chan_late_valid,
+    input side_t                                       rows_chan_late_side,
+    input lane_t                                       rows_chan_late_lane,
+    input logic                                        rows_tail_valid,
+    input side_t                                       rows_tail_side,
+    input llr_t  [       NUM_SIDES-1:0][TAIL_LLRS-1:0] rows_tail,
+    input logic                                        chan_read_valid,
+    input side_t                                       chan_read_side,
+    input logic                                        chan_out_load,
+    input logic  [  PAIR_SEL_WIDTH-1:0]                chan_out_pair
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -167,15 +169,58 @@ module htd_llr_loader_checker
     qptr_t'(regs_q_tail - place_expected) <= qptr_t'(QUEUE_DEPTH));
 
   // HAND-OVER
+  logic take;
+  logic take_q;
+  slot_t job_slot_q;
   side_t next_side_q;
+  logic [NUM_SIDES-1:0] side_loading_q;
+  slot_t [NUM_SIDES-1:0] side_slot_q;
+
+  assign take = loader_ctrl_job_valid && ctrl_loader_job_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      take_q <= 1'b0;
+      job_slot_q <= '0;
       next_side_q <= 1'b0;
-    end else if (loader_ctrl_job_valid && ctrl_loader_job_ready) begin
-      next_side_q <= !next_side_q;
+    end else begin
+      take_q <= take;
+      job_slot_q <= loader_ctrl_job_slot;
+      if (take) begin
+        next_side_q <= !next_side_q;
+      end
     end
   end
+
+  // Slot of each side's job, taken when the side starts loading
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_loading_q <= '0;
+      side_slot_q <= '0;
+    end else begin
+      side_loading_q <= place_side_loading;
+      for (int unsigned s = 0; s < NUM_SIDES; s++) begin
+        if (place_side_loading[s] && !side_loading_q[s]) begin
+          side_slot_q[s] <= expected_slot;
+        end
+      end
+    end
+  end
+
+  a_job_valid_on_loaded_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ctrl_job_valid == place_side_loaded[next_side_q]);
+
+  a_job_slot_of_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ctrl_job_valid |-> (loader_ctrl_job_slot == side_slot_q[next_side_q]));
+
+  // The ring reads the slot's entry for the controller a cycle ahead, so a
+  // job's slot must show in the cycle before it is offered. Only a take in
+  // that cycle may change it, and the controller never takes twice in a row.
+  a_job_slot_shown_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (loader_ctrl_job_valid && !take_q) |-> (loader_ctrl_job_slot == job_slot_q));
 
   a_job_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,5 +303,13 @@ module htd_llr_loader_checker
 
   a_no_read_output_without_issue :
   assert property (@(posedge clk) disable iff (!rst_n) chan_out_load |-> $past(agu_issue.valid, 2));
+
+  // TAIL OUTPUT
+  llr_t [TAIL_LLRS-1:0] decoded_tail;
+
+  assign decoded_tail = rows_tail[ctrl_job_cfg.side];
+
+  a_tail_of_decoded_side :
+  assert property (@(posedge clk) disable iff (!rst_n) loader_siso_tail == $past(decoded_tail));
 
 endmodule
