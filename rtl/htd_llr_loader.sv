@@ -15,18 +15,21 @@ module htd_llr_loader
     input  logic                     llr_tlast,
 
     // JOB RING
-    input  desc_t   [QUEUE_DEPTH-1:0] regs_slot_desc,
-    input  logic    [QUEUE_DEPTH-1:0] regs_slot_done,
-    input  logic    [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input  qptr_t                     regs_q_tail,
-    output logic                      loader_regs_finish_valid,
-    output finish_t                   loader_regs_finish,
-    output logic                      loader_regs_reserve_valid,
-    output tag_t                      loader_regs_reserve_tag,
-    output logic                      loader_regs_free_valid,
-    output tag_t                      loader_regs_free_tag,
-    output logic                      loader_regs_free_all,
-    output logic                      loader_regs_unknown_packet,
+    input  tag_t        [QUEUE_DEPTH-1:0] regs_slot_tag,
+    input  logic        [QUEUE_DEPTH-1:0] regs_slot_done,
+    input  logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
+    input  qptr_t                         regs_q_tail,
+    output slot_t                         loader_regs_read_slot,
+    input  load_entry_t                   regs_loader_cur,
+    input  load_entry_t                   regs_loader_next,
+    output logic                          loader_regs_finish_valid,
+    output finish_t                       loader_regs_finish,
+    output logic                          loader_regs_reserve_valid,
+    output tag_t                          loader_regs_reserve_tag,
+    output logic                          loader_regs_free_valid,
+    output tag_t                          loader_regs_free_tag,
+    output logic                          loader_regs_free_all,
+    output logic                          loader_regs_unknown_packet,
 
     // LOADED JOB HAND-OVER
     output logic  loader_ctrl_job_valid,
@@ -61,6 +64,7 @@ module htd_llr_loader
   agu_issue_t agu_issue_unused;
   logic [FIFO_COUNT_WIDTH-1:0] fifo_count;
   qptr_t place_expected;
+  load_entry_t place_expected_entry;
   logic [NUM_SIDES-1:0] place_side_free;
   logic [NUM_SIDES-1:0] place_side_loading;
   logic [NUM_SIDES-1:0] place_side_loaded;
@@ -124,10 +128,13 @@ module htd_llr_loader
       .fifo_place_tag            (fifo_head_user[TAG_WIDTH-1:0]),
       .fifo_place_last           (fifo_place_last),
       .place_fifo_pop            (place_fifo_pop),
-      .regs_slot_desc            (regs_slot_desc),
+      .regs_slot_tag             (regs_slot_tag),
       .regs_slot_done            (regs_slot_done),
       .regs_slot_abort           (regs_slot_abort),
       .regs_q_tail               (regs_q_tail),
+      .loader_regs_read_slot     (loader_regs_read_slot),
+      .regs_loader_cur           (regs_loader_cur),
+      .regs_loader_next          (regs_loader_next),
       .loader_regs_finish_valid  (loader_regs_finish_valid),
       .loader_regs_finish        (loader_regs_finish),
       .loader_regs_reserve_valid (loader_regs_reserve_valid),
@@ -151,6 +158,7 @@ module htd_llr_loader
       .place_rows_tail           (place_rows_tail),
       .place_rows_kill           (place_rows_kill),
       .place_expected            (place_expected),
+      .place_expected_entry      (place_expected_entry),
       .place_side_free           (place_side_free),
       .place_side_loading        (place_side_loading),
       .place_side_loaded         (place_side_loaded),
@@ -253,6 +261,5 @@ module htd_llr_loader
   always_ff @(posedge clk) begin
     loader_siso_tail <= rows_tail[ctrl_job_cfg.side];
   end
-
 
 endmodule

@@ -17,18 +17,21 @@ module htd_llr_place
     output logic place_fifo_pop,
 
     // JOB RING
-    input  desc_t   [QUEUE_DEPTH-1:0] regs_slot_desc,
-    input  logic    [QUEUE_DEPTH-1:0] regs_slot_done,
-    input  logic    [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input  qptr_t                     regs_q_tail,
-    output logic                      loader_regs_finish_valid,
-    output finish_t                   loader_regs_finish,
-    output logic                      loader_regs_reserve_valid,
-    output tag_t                      loader_regs_reserve_tag,
-    output logic                      loader_regs_free_valid,
-    output tag_t                      loader_regs_free_tag,
-    output logic                      loader_regs_free_all,
-    output logic                      loader_regs_unknown_packet,
+    input  tag_t        [QUEUE_DEPTH-1:0] regs_slot_tag,
+    input  logic        [QUEUE_DEPTH-1:0] regs_slot_done,
+    input  logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
+    input  qptr_t                         regs_q_tail,
+    output slot_t                         loader_regs_read_slot,
+    input  load_entry_t                   regs_loader_cur,
+    input  load_entry_t                   regs_loader_next,
+    output logic                          loader_regs_finish_valid,
+    output finish_t                       loader_regs_finish,
+    output logic                          loader_regs_reserve_valid,
+    output tag_t                          loader_regs_reserve_tag,
+    output logic                          loader_regs_free_valid,
+    output tag_t                          loader_regs_free_tag,
+    output logic                          loader_regs_free_all,
+    output logic                          loader_regs_unknown_packet,
 
     // LOADED JOB HAND-OVER
     output logic  loader_ctrl_job_valid,
@@ -51,11 +54,12 @@ module htd_llr_place
     output logic  place_rows_kill,
 
     // STATE VIEW
-    output qptr_t                 place_expected,
-    output logic  [NUM_SIDES-1:0] place_side_free,
-    output logic  [NUM_SIDES-1:0] place_side_loading,
-    output logic  [NUM_SIDES-1:0] place_side_loaded,
-    output logic  [NUM_SIDES-1:0] place_side_decode
+    output qptr_t                       place_expected,
+    output load_entry_t                 place_expected_entry,
+    output logic        [NUM_SIDES-1:0] place_side_free,
+    output logic        [NUM_SIDES-1:0] place_side_loading,
+    output logic        [NUM_SIDES-1:0] place_side_loaded,
+    output logic        [NUM_SIDES-1:0] place_side_decode
 );
 
   localparam logic [PLANE_WIDTH-1:0] TAIL_PLANE = PLANE_WIDTH'(3);
@@ -76,6 +80,7 @@ module htd_llr_place
   place_state_e state_q;
   place_state_e state_d;
   qptr_t expected_q;
+  logic advanced_q;  // expected_q stepped at the last edge
   side_t load_side_q;
   side_t handover_side_q;
   side_state_e [NUM_SIDES-1:0] side_state_q;
@@ -86,24 +91,22 @@ module htd_llr_place
   side_t loaded_side_q;
 
   // EXPECTED JOB
+  // The ring registers the entries of the slot read in the last cycle and of
+  // the slot after it. The pointer steps by at most one, so after a step the
+  // second entry is the expected job's.
   slot_t expected_slot;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the tag and K of a descriptor matter for loading.
-  desc_t expected_desc;
-  // verilator lint_on UNUSEDSIGNAL
+  load_entry_t expected_entry;
   logic expected_valid;
   logic expected_done;
   logic expected_abort;
   logic expected_live;
-  log2p_t expected_log2p;
 
   assign expected_slot  = expected_q[SLOT_WIDTH-1:0];
-  assign expected_desc  = regs_slot_desc[expected_slot];
+  assign expected_entry = advanced_q ? regs_loader_next : regs_loader_cur;
   assign expected_valid = (expected_q != regs_q_tail);
   assign expected_done  = regs_slot_done[expected_slot];
   assign expected_abort = regs_slot_abort[expected_slot];
   assign expected_live  = expected_valid && !expected_done && !expected_abort;
-  assign expected_log2p = select_log2p(expected_desc.k);
 
   // LATER JOB WITH THE BEAT TAG
   qptr_t waiting_count;
@@ -120,7 +123,7 @@ module htd_llr_place
           && (qptr_t'(distance) < waiting_count)
           && !regs_slot_done[i]
           && !regs_slot_abort[i]
-          && (regs_slot_desc[i].tag == fifo_place_tag);
+          && (regs_slot_tag[i] == fifo_place_tag);
     end
   end
 
@@ -141,7 +144,7 @@ module htd_llr_place
   logic load_fail;
   logic load_done;
 
-  assign tag_expected = (fifo_place_tag == expected_desc.tag);
+  assign tag_expected = (fifo_place_tag == expected_entry.tag);
   assign side_free = (side_state_q[load_side_q] == SIDE_FREE);
 
   always_comb begin
@@ -252,8 +255,10 @@ module htd_llr_place
     if (!rst_n) begin
       state_q <= PLACE_IDLE;
       expected_q <= '0;
+      advanced_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      advanced_q <= advance;
       if (advance) begin
         expected_q <= expected_q + 1'b1;
       end
@@ -343,19 +348,21 @@ module htd_llr_place
   assign loader_regs_finish.crc_pass = 1'b0;
   assign loader_regs_finish.stop = STOP_NONE;
   assign loader_regs_reserve_valid = reserve_valid;
-  assign loader_regs_reserve_tag = expected_desc.tag;
+  assign loader_regs_reserve_tag = expected_entry.tag;
   assign loader_regs_free_valid = free_valid;
   assign loader_regs_free_tag = fifo_place_tag;
   assign loader_regs_free_all = free_all;
   assign loader_regs_unknown_packet = unknown_packet;
+
+  assign loader_regs_read_slot = expected_slot;
 
   assign loader_ctrl_job_valid = job_valid_q;
   assign loader_ctrl_job_slot = job_slot_q;
   assign loader_ctrl_job_side = handover_side_q;
 
   assign place_walk_start = load_start;
-  assign place_walk_seg_len = expected_desc.k >> expected_log2p;
-  assign place_walk_last_lane = lane_t'((1 << expected_log2p) - 1);
+  assign place_walk_seg_len = expected_entry.seg_len;
+  assign place_walk_last_lane = lane_t'((1 << expected_entry.log2p) - 1);
   assign place_walk_step = load_step;
 
   assign place_rows_side = load_side_q;
@@ -363,6 +370,7 @@ module htd_llr_place
   assign place_rows_kill = load_fail;
 
   assign place_expected = expected_q;
+  assign place_expected_entry = expected_entry;
   always_comb begin
     for (int unsigned s = 0; s < NUM_SIDES; s++) begin
       place_side_free[s] = (side_state_q[s] == SIDE_FREE);

@@ -1,7 +1,7 @@
 // Assertions for the LLR input stream, job placement, side ownership and the channel read port.
 
 // verilator lint_off UNUSEDSIGNAL
-// Descriptors, LLR data and the decode configuration are only partly checked here.
+// Ring entries, LLR data and the decode configuration are only partly checked here.
 
 module htd_llr_loader_checker
   import htd_pkg::*;
@@ -23,18 +23,21 @@ module htd_llr_loader_checker
     input logic                     llr_tlast,
 
     // JOB RING
-    input desc_t   [QUEUE_DEPTH-1:0] regs_slot_desc,
-    input logic    [QUEUE_DEPTH-1:0] regs_slot_done,
-    input logic    [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input qptr_t                     regs_q_tail,
-    input logic                      loader_regs_finish_valid,
-    input finish_t                   loader_regs_finish,
-    input logic                      loader_regs_reserve_valid,
-    input tag_t                      loader_regs_reserve_tag,
-    input logic                      loader_regs_free_valid,
-    input tag_t                      loader_regs_free_tag,
-    input logic                      loader_regs_free_all,
-    input logic                      loader_regs_unknown_packet,
+    input tag_t        [QUEUE_DEPTH-1:0] regs_slot_tag,
+    input logic        [QUEUE_DEPTH-1:0] regs_slot_done,
+    input logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
+    input qptr_t                         regs_q_tail,
+    input slot_t                         loader_regs_read_slot,
+    input load_entry_t                   regs_loader_cur,
+    input load_entry_t                   regs_loader_next,
+    input logic                          loader_regs_finish_valid,
+    input finish_t                       loader_regs_finish,
+    input logic                          loader_regs_reserve_valid,
+    input tag_t                          loader_regs_reserve_tag,
+    input logic                          loader_regs_free_valid,
+    input tag_t                          loader_regs_free_tag,
+    input logic                          loader_regs_free_all,
+    input logic                          loader_regs_unknown_packet,
 
     // LOADED JOB HAND-OVER
     input logic  loader_ctrl_job_valid,
@@ -53,27 +56,28 @@ module htd_llr_loader_checker
     input llr_t       [TAIL_LLRS-1:0] loader_siso_tail,
 
     // INTERNAL
-    input logic  [FIFO_COUNT_WIDTH-1:0]                fifo_count,
-    input logic                                        fifo_place_valid,
-    input logic                                        place_fifo_pop,
-    input qptr_t                                       place_expected,
-    input logic  [       NUM_SIDES-1:0]                place_side_free,
-    input logic  [       NUM_SIDES-1:0]                place_side_loading,
-    input logic  [       NUM_SIDES-1:0]                place_side_loaded,
-    input logic  [       NUM_SIDES-1:0]                place_side_decode,
-    input logic                                        rows_chan_now_valid,
-    input side_t                                       rows_chan_now_side,
-    input lane_t                                       rows_chan_now_lane,
-    input logic                                        rows_chan_late_valid,
-    input side_t                                       rows_chan_late_side,
-    input lane_t                                       rows_chan_late_lane,
-    input logic                                        rows_tail_valid,
-    input side_t                                       rows_tail_side,
-    input llr_t  [       NUM_SIDES-1:0][TAIL_LLRS-1:0] rows_tail,
-    input logic                                        chan_read_valid,
-    input side_t                                       chan_read_side,
-    input logic                                        chan_out_load,
-    input logic  [  PAIR_SEL_WIDTH-1:0]                chan_out_pair
+    input logic        [FIFO_COUNT_WIDTH-1:0]                fifo_count,
+    input logic                                              fifo_place_valid,
+    input logic                                              place_fifo_pop,
+    input qptr_t                                             place_expected,
+    input load_entry_t                                       place_expected_entry,
+    input logic        [       NUM_SIDES-1:0]                place_side_free,
+    input logic        [       NUM_SIDES-1:0]                place_side_loading,
+    input logic        [       NUM_SIDES-1:0]                place_side_loaded,
+    input logic        [       NUM_SIDES-1:0]                place_side_decode,
+    input logic                                              rows_chan_now_valid,
+    input side_t                                             rows_chan_now_side,
+    input lane_t                                             rows_chan_now_lane,
+    input logic                                              rows_chan_late_valid,
+    input side_t                                             rows_chan_late_side,
+    input lane_t                                             rows_chan_late_lane,
+    input logic                                              rows_tail_valid,
+    input side_t                                             rows_tail_side,
+    input llr_t        [       NUM_SIDES-1:0][TAIL_LLRS-1:0] rows_tail,
+    input logic                                              chan_read_valid,
+    input side_t                                             chan_read_side,
+    input logic                                              chan_out_load,
+    input logic        [  PAIR_SEL_WIDTH-1:0]                chan_out_pair
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -150,7 +154,7 @@ module htd_llr_loader_checker
     loader_regs_reserve_valid |->
       loader_regs_finish_valid
       && (loader_regs_finish.status == STATUS_ABORTED)
-      && (loader_regs_reserve_tag == regs_slot_desc[expected_slot].tag));
+      && (loader_regs_reserve_tag == regs_slot_tag[expected_slot]));
 
   a_reserve_or_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,6 +171,32 @@ module htd_llr_loader_checker
   a_expected_within_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
     qptr_t'(regs_q_tail - place_expected) <= qptr_t'(QUEUE_DEPTH));
+
+  // EXPECTED JOB ENTRY
+  // The ring registers the entries of the read slot and of the slot after it.
+  logic  expected_waiting;
+  slot_t read_slot_q;
+  slot_t read_next_slot;
+  logic  cur_selected;
+  logic  next_selected;
+
+  always_ff @(posedge clk) begin
+    read_slot_q <= loader_regs_read_slot;
+  end
+
+  assign expected_waiting = (place_expected != regs_q_tail);
+  assign read_next_slot = read_slot_q + 1'b1;
+  assign cur_selected = (read_slot_q == expected_slot) && (place_expected_entry == regs_loader_cur);
+  assign next_selected = (read_next_slot == expected_slot)
+      && (place_expected_entry == regs_loader_next);
+
+  a_entry_tag_of_expected_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    expected_waiting |-> (place_expected_entry.tag == regs_slot_tag[expected_slot]));
+
+  a_entry_from_read_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    expected_waiting |-> cur_selected || next_selected);
 
   // HAND-OVER
   logic take;

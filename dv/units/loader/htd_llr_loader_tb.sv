@@ -1,4 +1,4 @@
-// Unit testbench top of the LLR loader and its reset synchronizer, with flat ports for the C++ harness.
+// Unit testbench top of the LLR loader, its reset synchronizer and a model of the ring's read ports.
 
 module htd_llr_loader_tb
   import htd_pkg::*;
@@ -20,7 +20,13 @@ module htd_llr_loader_tb
 
     // JOB RING
     input  tag_t                          slot_tag       [QUEUE_DEPTH],
-    input  blk_len_t                      slot_k         [QUEUE_DEPTH],
+    input  log2p_t                        slot_log2p     [QUEUE_DEPTH],
+    input  blk_len_t                      slot_seg_len   [QUEUE_DEPTH],
+    input  logic                          push_valid,
+    input  slot_t                         push_slot,
+    input  tag_t                          push_tag,
+    input  log2p_t                        push_log2p,
+    input  blk_len_t                      push_seg_len,
     input  logic        [QUEUE_DEPTH-1:0] slot_done,
     input  logic        [QUEUE_DEPTH-1:0] slot_abort,
     input  qptr_t                         q_tail,
@@ -60,7 +66,7 @@ module htd_llr_loader_tb
     output llr_t  tail            [TAIL_LLRS]
 );
 
-  desc_t [QUEUE_DEPTH-1:0] regs_slot_desc;
+  tag_t [QUEUE_DEPTH-1:0] regs_slot_tag;
   finish_t loader_regs_finish;
   job_cfg_t ctrl_job_cfg;
   half_cfg_t ctrl_half_cfg;
@@ -74,9 +80,7 @@ module htd_llr_loader_tb
   // Fields the loader does not use carry noise.
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      regs_slot_desc[i] = desc_t'({$bits(desc_t) / 32 + 1{noise}});
-      regs_slot_desc[i].tag = slot_tag[i];
-      regs_slot_desc[i].k = slot_k[i];
+      regs_slot_tag[i] = slot_tag[i];
     end
     ctrl_job_cfg = job_cfg_t'({$bits(job_cfg_t) / 32 + 1{noise}});
     ctrl_job_cfg.side = cfg_side;
@@ -86,6 +90,42 @@ module htd_llr_loader_tb
     agu_issue = agu_issue_t'({$bits(agu_issue_t) / 32 + 1{noise}});
     agu_issue.valid = issue_valid;
     agu_issue.step = issue_step;
+  end
+
+  // RING READ PORTS
+  // Both entries are registered every cycle, and a push into the slot read
+  // in that cycle passes to the register.
+  load_entry_t [QUEUE_DEPTH-1:0] ring_entry;
+  load_entry_t push_entry;
+  slot_t loader_regs_read_slot;
+  slot_t read_next_slot;
+  load_entry_t regs_loader_cur;
+  load_entry_t regs_loader_next;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      ring_entry[i].tag = slot_tag[i];
+      ring_entry[i].log2p = slot_log2p[i];
+      ring_entry[i].seg_len = slot_seg_len[i];
+    end
+    push_entry.tag = push_tag;
+    push_entry.log2p = push_log2p;
+    push_entry.seg_len = push_seg_len;
+  end
+
+  assign read_next_slot = loader_regs_read_slot + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (push_valid && (push_slot == loader_regs_read_slot)) begin
+      regs_loader_cur <= push_entry;
+    end else begin
+      regs_loader_cur <= ring_entry[loader_regs_read_slot];
+    end
+    if (push_valid && (push_slot == read_next_slot)) begin
+      regs_loader_next <= push_entry;
+    end else begin
+      regs_loader_next <= ring_entry[read_next_slot];
+    end
   end
 
   // RESET
@@ -107,10 +147,13 @@ module htd_llr_loader_tb
       .llr_tdata                 (llr_tdata),
       .llr_tuser                 (llr_tuser),
       .llr_tlast                 (llr_tlast),
-      .regs_slot_desc            (regs_slot_desc),
+      .regs_slot_tag             (regs_slot_tag),
       .regs_slot_done            (slot_done),
       .regs_slot_abort           (slot_abort),
       .regs_q_tail               (q_tail),
+      .loader_regs_read_slot     (loader_regs_read_slot),
+      .regs_loader_cur           (regs_loader_cur),
+      .regs_loader_next          (regs_loader_next),
       .loader_regs_finish_valid  (finish_valid),
       .loader_regs_finish        (loader_regs_finish),
       .loader_regs_reserve_valid (reserve_valid),

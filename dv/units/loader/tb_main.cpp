@@ -1,5 +1,6 @@
 // Unit testbench of htd_llr_loader: ring view, stream driver and decode-side reader.
 
+#include <algorithm>
 #include <array>
 #include <bitset>
 #include <cstdarg>
@@ -30,7 +31,9 @@ struct Job {
   int tag = 0;
   int k = 0;
   bool rejected = false;
+  bool abort_at_push = false;
   int slot = -1;
+  int log2p = 0;
   int p = 1;
   int m = 0;
   std::array<std::vector<int>, 3> plane;
@@ -42,6 +45,7 @@ struct Beat {
   bool sop = false;
   int tag = 0;
   bool last = false;
+  int pushes = 0;  // pushes issued before the beat was sent
 };
 
 struct Check {
@@ -137,8 +141,13 @@ class Bench {
     job->rejected = rejected;
     // Largest power of two P up to S with K/P even and at least 32.
     job->p = 1;
-    for (int p = 2; p <= num_siso_; p *= 2) {
-      if (k % p == 0 && (k / p) % 2 == 0 && k / p >= 32) job->p = p;
+    job->log2p = 0;
+    for (int log2p = 1; (1 << log2p) <= num_siso_; ++log2p) {
+      int p = 1 << log2p;
+      if (k % p == 0 && (k / p) % 2 == 0 && k / p >= 32) {
+        job->p = p;
+        job->log2p = log2p;
+      }
     }
     job->m = k / job->p;
     for (auto& plane : job->plane) {
@@ -189,33 +198,56 @@ class Bench {
   bool Ready() const { return top_->llr_tready; }
 
   void Send(const std::vector<Beat>& beats) {
-    for (const Beat& beat : beats) stream_.push_back(beat);
+    for (const Beat& beat : beats) {
+      stream_.push_back(beat);
+      stream_.back().pushes = pushes_issued_;
+    }
   }
 
   // RING
-  bool RingFull() const { return ((ring_tail_ - ring_head_) & 31) == kSlots; }
+  // A push takes a slot at once, and is driven to the ring in a later cycle,
+  // one per cycle. The ring's flags and tail change at the edge that ends that
+  // cycle.
+  int Queued() const { return static_cast<int>(pushes_.size()); }
+  bool RingFull() const { return ((ring_tail_ + Queued() - ring_head_) & 31) == kSlots; }
 
-  // A push with a reserved tag is rejected, as the register file does.
   void Push(Job* job) {
     if (RingFull()) {
       Fail("test pushes into a full ring");
       return;
     }
-    if (reserved_[static_cast<size_t>(job->tag)]) job->rejected = true;
-    int slot = ring_tail_ & (kSlots - 1);
+    int slot = (ring_tail_ + Queued()) & (kSlots - 1);
     job->slot = slot;
     ring_job_[slot] = job;
-    ring_tag_[slot] = job->tag;
-    ring_k_[slot] = job->k;
-    ring_done_[slot] = job->rejected;
-    ring_abort_[slot] = false;
-    ring_tail_ = (ring_tail_ + 1) & 31;
+    pushes_.push_back(job);
+    ++pushes_issued_;
   }
 
-  void Abort(const Job* job) {
-    if (job->slot >= 0 && ring_job_[job->slot] == job && !ring_done_[job->slot]) {
+  // An abort of a job not yet in the ring is written right after its push.
+  void Abort(Job* job) {
+    if (job->slot < 0 || ring_job_[job->slot] != job) return;
+    if (std::find(pushes_.begin(), pushes_.end(), job) != pushes_.end()) {
+      job->abort_at_push = true;
+    } else if (!ring_done_[job->slot]) {
       ring_abort_[job->slot] = true;
     }
+  }
+
+  // The ring state after the edge of the driven push. A push with a reserved
+  // tag is rejected, as the register file does.
+  void WritePush() {
+    if (!push_driven_) return;
+    push_driven_ = false;
+    Job* job = pushes_.front();
+    pushes_.pop_front();
+    int slot = job->slot;
+    ring_tag_[slot] = job->tag;
+    ring_log2p_[slot] = job->log2p;
+    ring_seg_len_[slot] = job->m;
+    ring_done_[slot] = job->rejected;
+    ring_abort_[slot] = job->abort_at_push && !job->rejected;
+    ring_tail_ = (ring_tail_ + 1) & 31;
+    ++pushes_written_;
   }
 
   void Retire() {
@@ -244,10 +276,14 @@ class Bench {
     reserved_.reset();
     ring_head_ = 0;
     ring_tail_ = 0;
+    pushes_.clear();
+    push_driven_ = false;
+    pushes_written_ = pushes_issued_;
     for (int i = 0; i < kSlots; ++i) {
       ring_job_[i] = nullptr;
       ring_tag_[i] = 0;
-      ring_k_[i] = 0;
+      ring_log2p_[i] = 0;
+      ring_seg_len_[i] = 0;
       ring_done_[i] = false;
       ring_abort_[i] = false;
     }
@@ -293,6 +329,7 @@ class Bench {
     context_->timeInc(1);
     for (int slot : finished_now_) ring_done_[slot] = true;
     finished_now_.clear();
+    WritePush();
     Retire();
     for (size_t i = 0; i < triggers_.size();) {
       if (triggers_[i]()) {
@@ -350,7 +387,19 @@ class Bench {
     // Ring view
     for (int i = 0; i < kSlots; ++i) {
       top_->slot_tag[i] = ring_tag_[i];
-      top_->slot_k[i] = ring_k_[i];
+      top_->slot_log2p[i] = ring_log2p_[i];
+      top_->slot_seg_len[i] = ring_seg_len_[i];
+    }
+    top_->push_valid = 0;
+    if (!pushes_.empty()) {
+      Job* job = pushes_.front();
+      if (reserved_[static_cast<size_t>(job->tag)]) job->rejected = true;
+      top_->push_valid = 1;
+      top_->push_slot = job->slot;
+      top_->push_tag = job->tag;
+      top_->push_log2p = job->log2p;
+      top_->push_seg_len = job->m;
+      push_driven_ = true;
     }
     uint32_t done = 0;
     uint32_t abort = 0;
@@ -363,8 +412,12 @@ class Bench {
     top_->q_tail = ring_tail_;
     top_->noise = static_cast<uint32_t>(rng_());
 
-    // Stream, held until accepted
-    if (!stream_valid_ && !stream_.empty() && !Chance(gap_percent_)) stream_valid_ = true;
+    // Stream, held until accepted. A beat sent after a push waits until the
+    // push is in the ring.
+    if (!stream_valid_ && !stream_.empty() && stream_.front().pushes <= pushes_written_ &&
+        !Chance(gap_percent_)) {
+      stream_valid_ = true;
+    }
     top_->llr_tvalid = stream_valid_;
     if (stream_valid_) {
       const Beat& beat = stream_.front();
@@ -550,11 +603,16 @@ class Bench {
   std::bitset<kTags> reserved_;
   std::array<Job*, kSlots> ring_job_{};
   std::array<int, kSlots> ring_tag_{};
-  std::array<int, kSlots> ring_k_{};
+  std::array<int, kSlots> ring_log2p_{};
+  std::array<int, kSlots> ring_seg_len_{};
   std::array<bool, kSlots> ring_done_{};
   std::array<bool, kSlots> ring_abort_{};
   int ring_head_ = 0;
   int ring_tail_ = 0;
+  std::deque<Job*> pushes_;
+  bool push_driven_ = false;
+  int pushes_issued_ = 0;
+  int pushes_written_ = 0;
   std::vector<int> finished_now_;
 
   // Stream driver
@@ -1025,8 +1083,8 @@ void ResetMidPacket(Bench& bench) {
 void FirstCycleAfterReset(Bench& bench) {
   bench.Reset(4);
   Job* a = bench.NewJob(0xc1, bench.RandomK());
-  bench.Push(a);
   bench.Send(bench.Packet(a));
+  bench.Push(a);
   bench.Cycle();
   bench.Expect(bench.accepted_ == 1, "beat in the first cycle after reset not accepted");
   bench.Drain();
