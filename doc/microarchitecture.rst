@@ -539,7 +539,44 @@ Loader to controller
    ``loader_ctrl_job_valid``, ``loader_ctrl_job_slot``, ``loader_ctrl_job_side``
    and ``ctrl_loader_job_ready`` hand over loaded jobs in order. The controller
    returns a side with ``ctrl_loader_release_valid`` and
-   ``ctrl_loader_release_side``.
+   ``ctrl_loader_release_side``. The three hand-over outputs are flops loaded
+   from the next state of the loader's side flops, and they reset to no job on
+   side 0. A side's slot is set when its load starts, so an offered job's slot
+   is already shown in the cycle before, unless a take happened in that cycle.
+   The controller never takes in two cycles in a row, so the ring can register
+   ``regs_ctrl_next`` for ``loader_ctrl_job_slot`` a cycle ahead of the take.
+
+   The loader reads the ring for the oldest job still waiting for input. It
+   drives ``loader_regs_read_slot`` from its pointer to that job, and the ring
+   registers the ``load_entry_t`` of that slot on ``regs_loader_cur`` and of the
+   next slot on ``regs_loader_next`` every cycle. A push into either slot is
+   written through to the register. The pointer moves by at most one slot per
+   cycle, so the loader takes ``regs_loader_next`` in the cycle after a move
+   and ``regs_loader_cur`` otherwise. The tag used for the tag check and the
+   reservation, ``log2p`` and ``seg_len`` all come from these registers. A
+   packet for a later job is recognised from ``regs_slot_tag[16]`` with
+   ``regs_slot_done``, ``regs_slot_abort`` and ``regs_q_tail``.
+
+   Every loader output is a flop except the following.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Output
+        - Reason
+      * - ``llr_tready``
+        - The input FIFO's ready flop gated by ``reset_loader_in_service``.
+          A register would delay the first ready after reset by a cycle.
+      * - ``loader_regs_finish*``, ``loader_regs_reserve*``,
+          ``loader_regs_free*``, ``loader_regs_unknown_packet``
+        - Decided from the ring flags and the head beat of the same cycle.
+          The specification fixes the cycles of INPUT_ERROR, of queued-abort
+          completions, of tag reservations and of UNKNOWN_PACKET, and an abort
+          written in the cycle of an input error must meet it there.
+
+   The events cross two units in one cycle, so ``syn/constraint.sdc`` gives the
+   ring's ``loader_regs_*`` inputs their own budget. They arrive at 60% of the
+   period, which leaves the ring 40% for its logic behind them.
 
 Job and half configuration
    ``ctrl_job_cfg`` (``job_cfg_t``) holds the decoding job and changes only with
@@ -563,8 +600,11 @@ Read path
    ``htd_perm_net`` drives ``perm_siso_rd`` (``lane_read_t``) three cycles after
    the issue. ``htd_llr_loader`` drives ``loader_siso_chan[S]``
    (``chan_pair_t``) for the same step in the same cycle, from the side in
-   ``ctrl_job_cfg`` and the planes the half needs, and ``loader_siso_tail[12]``
-   for that side.
+   ``ctrl_job_cfg`` and the planes the half needs. ``loader_siso_tail[12]`` is
+   a register loaded every cycle with the tail LLRs of that side, so it follows
+   a change of side by one cycle. The side changes in the cycle of a new job's
+   first ``ctrl_half_start``, and the tail unit takes its first step a cycle
+   later, so it reads the new job's tail.
 
 Write path
    ``siso_out`` (``siso_out_t``) carries a step's outputs of every lane, with
