@@ -1,7 +1,7 @@
 // Assertions for the LLR input stream, job placement, side ownership and the channel read port.
 
 // verilator lint_off UNUSEDSIGNAL
-// Descriptors, LLR data and the decode configuration are only partly checked here.
+// Ring entries, LLR data and the decode configuration are only partly checked here.
 
 module htd_llr_loader_checker
   import htd_pkg::*;
@@ -23,18 +23,21 @@ module htd_llr_loader_checker
     input logic                     llr_tlast,
 
     // JOB RING
-    input desc_t   [QUEUE_DEPTH-1:0] regs_slot_desc,
-    input logic    [QUEUE_DEPTH-1:0] regs_slot_done,
-    input logic    [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input qptr_t                     regs_q_tail,
-    input logic                      loader_regs_finish_valid,
-    input finish_t                   loader_regs_finish,
-    input logic                      loader_regs_reserve_valid,
-    input tag_t                      loader_regs_reserve_tag,
-    input logic                      loader_regs_free_valid,
-    input tag_t                      loader_regs_free_tag,
-    input logic                      loader_regs_free_all,
-    input logic                      loader_regs_unknown_packet,
+    input tag_t        [QUEUE_DEPTH-1:0] regs_slot_tag,
+    input logic        [QUEUE_DEPTH-1:0] regs_slot_done,
+    input logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
+    input qptr_t                         regs_q_tail,
+    input slot_t                         loader_regs_read_slot,
+    input load_entry_t                   regs_loader_cur,
+    input load_entry_t                   regs_loader_next,
+    input logic                          loader_regs_finish_valid,
+    input finish_t                       loader_regs_finish,
+    input logic                          loader_regs_reserve_valid,
+    input tag_t                          loader_regs_reserve_tag,
+    input logic                          loader_regs_free_valid,
+    input tag_t                          loader_regs_free_tag,
+    input logic                          loader_regs_free_all,
+    input logic                          loader_regs_unknown_packet,
 
     // LOADED JOB HAND-OVER
     input logic  loader_ctrl_job_valid,
@@ -53,25 +56,28 @@ module htd_llr_loader_checker
     input llr_t       [TAIL_LLRS-1:0] loader_siso_tail,
 
     // INTERNAL
-    input logic  [FIFO_COUNT_WIDTH-1:0] fifo_count,
-    input logic                         fifo_place_valid,
-    input logic                         place_fifo_pop,
-    input qptr_t                        place_expected,
-    input logic  [       NUM_SIDES-1:0] place_side_free,
-    input logic  [       NUM_SIDES-1:0] place_side_loading,
-    input logic  [       NUM_SIDES-1:0] place_side_decode,
-    input logic                         rows_chan_now_valid,
-    input side_t                        rows_chan_now_side,
-    input lane_t                        rows_chan_now_lane,
-    input logic                         rows_chan_late_valid,
-    input side_t                        rows_chan_late_side,
-    input lane_t                        rows_chan_late_lane,
-    input logic                         rows_tail_valid,
-    input side_t                        rows_tail_side,
-    input logic                         chan_read_valid,
-    input side_t                        chan_read_side,
-    input logic                         chan_out_load,
-    input logic  [  PAIR_SEL_WIDTH-1:0] chan_out_pair
+    input logic        [FIFO_COUNT_WIDTH-1:0]                fifo_count,
+    input logic                                              fifo_place_valid,
+    input logic                                              place_fifo_pop,
+    input qptr_t                                             place_expected,
+    input load_entry_t                                       place_expected_entry,
+    input logic        [       NUM_SIDES-1:0]                place_side_free,
+    input logic        [       NUM_SIDES-1:0]                place_side_loading,
+    input logic        [       NUM_SIDES-1:0]                place_side_loaded,
+    input logic        [       NUM_SIDES-1:0]                place_side_decode,
+    input logic                                              rows_chan_now_valid,
+    input side_t                                             rows_chan_now_side,
+    input lane_t                                             rows_chan_now_lane,
+    input logic                                              rows_chan_late_valid,
+    input side_t                                             rows_chan_late_side,
+    input lane_t                                             rows_chan_late_lane,
+    input logic                                              rows_tail_valid,
+    input side_t                                             rows_tail_side,
+    input llr_t        [       NUM_SIDES-1:0][TAIL_LLRS-1:0] rows_tail,
+    input logic                                              chan_read_valid,
+    input side_t                                             chan_read_side,
+    input logic                                              chan_out_load,
+    input logic        [  PAIR_SEL_WIDTH-1:0]                chan_out_pair
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -148,7 +154,7 @@ module htd_llr_loader_checker
     loader_regs_reserve_valid |->
       loader_regs_finish_valid
       && (loader_regs_finish.status == STATUS_ABORTED)
-      && (loader_regs_reserve_tag == regs_slot_desc[expected_slot].tag));
+      && (loader_regs_reserve_tag == regs_slot_tag[expected_slot]));
 
   a_reserve_or_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,16 +172,85 @@ module htd_llr_loader_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     qptr_t'(regs_q_tail - place_expected) <= qptr_t'(QUEUE_DEPTH));
 
+  // EXPECTED JOB ENTRY
+  // The ring registers the entries of the read slot and of the slot after it.
+  logic  expected_waiting;
+  slot_t read_slot_q;
+  slot_t read_next_slot;
+  logic  cur_selected;
+  logic  next_selected;
+
+  always_ff @(posedge clk) begin
+    read_slot_q <= loader_regs_read_slot;
+  end
+
+  assign expected_waiting = (place_expected != regs_q_tail);
+  assign read_next_slot = read_slot_q + 1'b1;
+  assign cur_selected = (read_slot_q == expected_slot) && (place_expected_entry == regs_loader_cur);
+  assign next_selected = (read_next_slot == expected_slot)
+      && (place_expected_entry == regs_loader_next);
+
+  a_entry_tag_of_expected_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    expected_waiting |-> (place_expected_entry.tag == regs_slot_tag[expected_slot]));
+
+  a_entry_from_read_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    expected_waiting |-> cur_selected || next_selected);
+
   // HAND-OVER
+  logic take;
+  logic take_q;
+  slot_t job_slot_q;
   side_t next_side_q;
+  logic [NUM_SIDES-1:0] side_loading_q;
+  slot_t [NUM_SIDES-1:0] side_slot_q;
+
+  assign take = loader_ctrl_job_valid && ctrl_loader_job_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      take_q <= 1'b0;
+      job_slot_q <= '0;
       next_side_q <= 1'b0;
-    end else if (loader_ctrl_job_valid && ctrl_loader_job_ready) begin
-      next_side_q <= !next_side_q;
+    end else begin
+      take_q <= take;
+      job_slot_q <= loader_ctrl_job_slot;
+      if (take) begin
+        next_side_q <= !next_side_q;
+      end
     end
   end
+
+  // Slot of each side's job, taken when the side starts loading
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_loading_q <= '0;
+      side_slot_q <= '0;
+    end else begin
+      side_loading_q <= place_side_loading;
+      for (int unsigned s = 0; s < NUM_SIDES; s++) begin
+        if (place_side_loading[s] && !side_loading_q[s]) begin
+          side_slot_q[s] <= expected_slot;
+        end
+      end
+    end
+  end
+
+  a_job_valid_on_loaded_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ctrl_job_valid == place_side_loaded[next_side_q]);
+
+  a_job_slot_of_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ctrl_job_valid |-> (loader_ctrl_job_slot == side_slot_q[next_side_q]));
+
+  // The ring reads the slot's entry for the controller a cycle ahead, so a
+  // job's slot must show in the cycle before it is offered. Only a take in
+  // that cycle may change it, and the controller never takes twice in a row.
+  a_job_slot_shown_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (loader_ctrl_job_valid && !take_q) |-> (loader_ctrl_job_slot == job_slot_q));
 
   a_job_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,5 +333,13 @@ module htd_llr_loader_checker
 
   a_no_read_output_without_issue :
   assert property (@(posedge clk) disable iff (!rst_n) chan_out_load |-> $past(agu_issue.valid, 2));
+
+  // TAIL OUTPUT
+  llr_t [TAIL_LLRS-1:0] decoded_tail;
+
+  assign decoded_tail = rows_tail[ctrl_job_cfg.side];
+
+  a_tail_of_decoded_side :
+  assert property (@(posedge clk) disable iff (!rst_n) loader_siso_tail == $past(decoded_tail));
 
 endmodule
