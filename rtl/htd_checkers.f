@@ -16,3 +16,5 @@ rtl/checkers/htd_siso_array_checker.sv
 rtl/checkers/htd_siso_array_bind.sv
 rtl/checkers/htd_regs_checker.sv
 rtl/checkers/htd_regs_bind.sv
+rtl/checkers/htd_job_ring_checker.sv
+rtl/checkers/htd_job_ring_bind.sv

@@ -1,4 +1,4 @@
-// APB register file, job ring, completion FIFO, abort resolution and statistics.
+// APB register file, completion FIFO, interrupt and statistics around the job ring.
 
 module htd_regs
   import htd_pkg::*;
@@ -22,11 +22,15 @@ module htd_regs
     output logic                        irq,
 
     // JOB RING
-    output desc_t [QUEUE_DEPTH-1:0] regs_slot_desc,
-    output logic  [QUEUE_DEPTH-1:0] regs_slot_done,
-    output logic  [QUEUE_DEPTH-1:0] regs_slot_abort,
-    output qptr_t                   regs_q_head,
-    output qptr_t                   regs_q_tail,
+    output tag_t        [QUEUE_DEPTH-1:0] regs_slot_tag,
+    output logic        [QUEUE_DEPTH-1:0] regs_slot_done,
+    output logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
+    output qptr_t                         regs_q_tail,
+    input  slot_t                         loader_regs_read_slot,
+    output load_entry_t                   regs_loader_cur,
+    output load_entry_t                   regs_loader_next,
+    input  slot_t                         loader_regs_job_slot,
+    output slot_entry_t                   regs_ctrl_next,
 
     // FINISH EVENTS
     input logic    loader_regs_finish_valid,
@@ -56,7 +60,6 @@ module htd_regs
   localparam int unsigned STRB_WIDTH = APB_DATA_WIDTH / 8;
   localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4854_4443;
   localparam int unsigned COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH;
   localparam int unsigned NUM_STATS = 8;
   localparam int unsigned STAT_WIDTH = 32;
 
@@ -97,33 +100,7 @@ module htd_regs
     STAT_CYCLES           = 3'd7
   } stat_e;
 
-  typedef struct packed {
-    job_status_e  status;
-    half_count_t  halves;
-    logic         crc_pass;
-    stop_reason_e stop;
-  } result_t;
-
   localparam int unsigned COMPLETION_WIDTH = $bits(completion_t);
-
-  // Legal LTE block sizes
-  function automatic logic k_legal(blk_len_t k);
-    logic legal;
-    legal = 1'b0;
-    if ((k >= blk_len_t'(K_MIN)) && (k <= blk_len_t'(512)) && (k[2:0] == '0)) begin
-      legal = 1'b1;
-    end
-    if ((k >= blk_len_t'(528)) && (k <= blk_len_t'(1024)) && (k[3:0] == '0)) begin
-      legal = 1'b1;
-    end
-    if ((k >= blk_len_t'(1056)) && (k <= blk_len_t'(2048)) && (k[4:0] == '0)) begin
-      legal = 1'b1;
-    end
-    if ((k >= blk_len_t'(2112)) && (k <= blk_len_t'(K_MAX)) && (k[5:0] == '0)) begin
-      legal = 1'b1;
-    end
-    return legal;
-  endfunction
 
   // Byte strobe merge
   function automatic logic [APB_DATA_WIDTH-1:0] strobe_merge(logic [APB_DATA_WIDTH-1:0] current,
@@ -137,14 +114,6 @@ module htd_regs
   endfunction
 
   // STATE
-  qptr_t head_q;
-  qptr_t tail_q;
-  desc_t [QUEUE_DEPTH-1:0] slot_desc_q;
-  result_t [QUEUE_DEPTH-1:0] slot_result_q;
-  logic [QUEUE_DEPTH-1:0] slot_done_q;
-  logic [QUEUE_DEPTH-1:0] slot_abort_q;
-  logic [QUEUE_DEPTH-1:0] slot_decided_q;
-  logic [NUM_TAGS-1:0] reserved_q;
   logic [NUM_STICKY-1:0] sticky_q;
   logic [NUM_STICKY-1:0] irq_enable_sticky_q;
   logic irq_enable_available_q;
@@ -225,26 +194,6 @@ module htd_regs
   assign stat_clear_word = apb_pwdata;
   assign status_write_word = apb_pwdata;
 
-  // RING LEVEL
-  qptr_t ring_used;
-  slot_t head_slot;
-  slot_t tail_slot;
-  logic ring_full;
-  logic ring_empty;
-  logic [QUEUE_DEPTH-1:0] slot_live;
-
-  assign ring_used  = tail_q - head_q;
-  assign head_slot  = head_q[SLOT_WIDTH-1:0];
-  assign tail_slot  = tail_q[SLOT_WIDTH-1:0];
-  assign ring_full  = (ring_used == qptr_t'(QUEUE_DEPTH));
-  assign ring_empty = (ring_used == '0);
-
-  always_comb begin
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      slot_live[i] = ({1'b0, slot_t'(slot_t'(i) - head_slot)} < ring_used);
-    end
-  end
-
   // COMPLETION FIFO
   logic comp_push_valid;
   logic comp_push_ready;
@@ -270,15 +219,19 @@ module htd_regs
   );
 
   // COMMANDS
+  logic ring_full;
   logic push_request;
   logic push_fire;
   logic abort_fire;
+  logic abort_match;
+  logic retire_fire;
   logic completion_read;
   logic stat_clear;
 
   assign push_request = apb_write && (apb_reg_q == REG_DESC_PUSH) && apb_full_strobe;
   assign push_fire = push_request && !ring_full;
   assign abort_fire = apb_write && (apb_reg_q == REG_ABORT) && apb_full_strobe;
+  assign retire_fire = comp_push_valid && comp_push_ready;
   assign completion_read = apb_read && (apb_reg_q == REG_COMPLETION);
   assign comp_pop_ready = completion_read;
   assign stat_clear = apb_write && (apb_reg_q == REG_STAT_CLEAR) && apb_full_strobe
@@ -297,10 +250,8 @@ module htd_regs
     endcase
   end
 
-  // DESCRIPTOR BUILD AND VALIDATION
+  // DESCRIPTOR BUILD
   desc_t push_desc;
-  logic push_reject;
-  result_t push_result;
 
   always_comb begin
     push_desc = '0;
@@ -315,198 +266,48 @@ module htd_regs
     push_desc.scale_off = push_word.scale_off;
   end
 
-  logic push_k_legal;
-  logic push_f_legal;
-  logic push_tag_reserved;
-
-  assign push_k_legal = k_legal(desc_k_q);
-  assign push_f_legal = desc_f1_q[0] && !desc_f2_q[0]
-      && (desc_f1_q < desc_k_q) && (desc_f2_q < desc_k_q);
-  assign push_tag_reserved = reserved_q[push_desc.tag];
-  assign push_reject = !push_k_legal || !push_f_legal || push_tag_reserved;
-
-  always_comb begin
-    push_result = '0;
-    push_result.status = STATUS_REJECTED;
-    push_result.stop = STOP_NONE;
-  end
-
-  // ABORT RESOLUTION
-  tag_t abort_tag;
-  logic [QUEUE_DEPTH-1:0] abort_candidate;
-  logic [QUEUE_DEPTH-1:0] abort_candidate_upper;
-  logic [QUEUE_DEPTH-1:0] abort_pick_from;
-  logic [QUEUE_DEPTH-1:0] abort_onehot;
-  logic abort_match;
-  logic [QUEUE_DEPTH-1:0] decide_onehot;
-  logic [QUEUE_DEPTH-1:0] slot_finishing;
+  // JOB RING
+  tag_t  abort_tag;
+  qptr_t ring_used;
 
   assign abort_tag = abort_word.tag;
 
-  // A decision or a finish in the abort cycle fixes the job's status first, so
-  // the abort passes over that job and looks for another.
-  always_comb begin
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      decide_onehot[i] = ctrl_regs_decide_valid && (ctrl_regs_decide_slot == slot_t'(i));
-      slot_finishing[i] = (loader_regs_finish_valid && (loader_regs_finish.slot == slot_t'(i)))
-          || (ctrl_regs_finish_valid && (ctrl_regs_finish.slot == slot_t'(i)))
-          || (output_regs_finish_valid && (output_regs_finish.slot == slot_t'(i)));
-      abort_candidate[i] = slot_live[i]
-          && !slot_done_q[i]
-          && !slot_finishing[i]
-          && !slot_abort_q[i]
-          && !slot_decided_q[i]
-          && !decide_onehot[i]
-          && (slot_desc_q[i].tag == abort_tag);
-      abort_candidate_upper[i] = abort_candidate[i] && (slot_t'(i) >= head_slot);
-    end
-  end
-
-  // Slots at or above the head are older than slots below it.
-  assign abort_pick_from = (|abort_candidate_upper) ? abort_candidate_upper : abort_candidate;
-  assign abort_onehot = abort_pick_from & (~abort_pick_from + 1'b1);
-  assign abort_match = |abort_candidate;
-
-  // RETIRE
-  logic retire_valid;
-  logic retire_fire;
-  logic [QUEUE_DEPTH-1:0] retire_onehot;
-
-  assign retire_valid = !ring_empty && slot_done_q[head_slot];
-  assign retire_fire = retire_valid && comp_push_ready;
-  assign comp_push_valid = retire_valid;
-
-  always_comb begin
-    comp_push_data.tag = slot_desc_q[head_slot].tag;
-    comp_push_data.status = slot_result_q[head_slot].status;
-    comp_push_data.halves = slot_result_q[head_slot].halves;
-    comp_push_data.crc_pass = slot_result_q[head_slot].crc_pass;
-    comp_push_data.stop = slot_result_q[head_slot].stop;
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      retire_onehot[i] = retire_fire && (head_slot == slot_t'(i));
-    end
-  end
-
-  // POINTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_q <= '0;
-      tail_q <= '0;
-    end else begin
-      if (retire_fire) begin
-        head_q <= head_q + 1'b1;
-      end
-      if (push_fire) begin
-        tail_q <= tail_q + 1'b1;
-      end
-    end
-  end
-
-  // SLOT RESULTS
-  logic [QUEUE_DEPTH-1:0] slot_push;
-  logic [QUEUE_DEPTH-1:0] slot_result_write;
-  result_t [QUEUE_DEPTH-1:0] slot_result_d;
-  logic [QUEUE_DEPTH-1:0] slot_done_d;
-  logic [QUEUE_DEPTH-1:0] slot_abort_d;
-  logic [QUEUE_DEPTH-1:0] slot_decided_d;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // The slot number only steers the write.
-  function automatic result_t finish_result(finish_t finish);
-    result_t result;
-    result.status = finish.status;
-    result.halves = finish.halves;
-    result.crc_pass = finish.crc_pass;
-    result.stop = finish.stop;
-    return result;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      slot_push[i] = push_fire && (tail_slot == slot_t'(i));
-      slot_result_write[i] = 1'b1;
-      if (slot_push[i]) begin
-        slot_result_d[i] = push_result;
-        slot_result_write[i] = push_reject;
-      end else if (loader_regs_finish_valid && (loader_regs_finish.slot == slot_t'(i))) begin
-        slot_result_d[i] = finish_result(loader_regs_finish);
-      end else if (ctrl_regs_finish_valid && (ctrl_regs_finish.slot == slot_t'(i))) begin
-        slot_result_d[i] = finish_result(ctrl_regs_finish);
-      end else if (output_regs_finish_valid && (output_regs_finish.slot == slot_t'(i))) begin
-        slot_result_d[i] = finish_result(output_regs_finish);
-      end else begin
-        slot_result_d[i] = slot_result_q[i];
-        slot_result_write[i] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      if (slot_push[i]) begin
-        slot_desc_q[i] <= push_desc;
-      end
-      if (slot_result_write[i]) begin
-        slot_result_q[i] <= slot_result_d[i];
-      end
-    end
-  end
-
-  // SLOT FLAGS
-  always_comb begin
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      if (retire_onehot[i]) begin
-        slot_done_d[i] = 1'b0;
-      end else if (slot_push[i]) begin
-        slot_done_d[i] = push_reject;
-      end else begin
-        slot_done_d[i] = slot_done_q[i] || slot_result_write[i];
-      end
-    end
-    slot_abort_d   = (slot_abort_q | (abort_fire ? abort_onehot : '0)) & ~retire_onehot;
-    slot_decided_d = (slot_decided_q | decide_onehot) & ~retire_onehot;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_done_q <= '0;
-      slot_abort_q <= '0;
-      slot_decided_q <= '0;
-    end else begin
-      slot_done_q <= slot_done_d;
-      slot_abort_q <= slot_abort_d;
-      slot_decided_q <= slot_decided_d;
-    end
-  end
-
-  // RESERVED TAGS
-  // Each tag is freed on its own. A reservation wins over a free of the same
-  // tag in one cycle because it is the newer event.
-  logic [NUM_TAGS-1:0] reserve_set;
-  logic [NUM_TAGS-1:0] reserve_free;
-
-  always_comb begin
-    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      reserve_set[t] = loader_regs_reserve_valid && (loader_regs_reserve_tag == tag_t'(t));
-      reserve_free[t] = loader_regs_free_all
-          || (loader_regs_free_valid && (loader_regs_free_tag == tag_t'(t)));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserved_q <= '0;
-    end else begin
-      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-        if (reserve_set[t]) begin
-          reserved_q[t] <= 1'b1;
-        end else if (reserve_free[t]) begin
-          reserved_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
+  htd_job_ring u_job_ring (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .apb_ring_push_valid      (push_fire),
+      .apb_ring_push_desc       (push_desc),
+      .apb_ring_abort_valid     (abort_fire),
+      .apb_ring_abort_tag       (abort_tag),
+      .ring_apb_abort_match     (abort_match),
+      .ring_apb_full            (ring_full),
+      .ring_apb_used            (ring_used),
+      .ring_comp_valid          (comp_push_valid),
+      .comp_ring_ready          (comp_push_ready),
+      .ring_comp_data           (comp_push_data),
+      .regs_slot_tag            (regs_slot_tag),
+      .regs_slot_done           (regs_slot_done),
+      .regs_slot_abort          (regs_slot_abort),
+      .regs_q_tail              (regs_q_tail),
+      .loader_regs_read_slot    (loader_regs_read_slot),
+      .regs_loader_cur          (regs_loader_cur),
+      .regs_loader_next         (regs_loader_next),
+      .loader_regs_job_slot     (loader_regs_job_slot),
+      .regs_ctrl_next           (regs_ctrl_next),
+      .loader_regs_finish_valid (loader_regs_finish_valid),
+      .loader_regs_finish       (loader_regs_finish),
+      .ctrl_regs_finish_valid   (ctrl_regs_finish_valid),
+      .ctrl_regs_finish         (ctrl_regs_finish),
+      .output_regs_finish_valid (output_regs_finish_valid),
+      .output_regs_finish       (output_regs_finish),
+      .ctrl_regs_decide_valid   (ctrl_regs_decide_valid),
+      .ctrl_regs_decide_slot    (ctrl_regs_decide_slot),
+      .loader_regs_reserve_valid(loader_regs_reserve_valid),
+      .loader_regs_reserve_tag  (loader_regs_reserve_tag),
+      .loader_regs_free_valid   (loader_regs_free_valid),
+      .loader_regs_free_tag     (loader_regs_free_tag),
+      .loader_regs_free_all     (loader_regs_free_all)
+  );
 
   // STAGING AND ENABLE REGISTERS
   desc_k_reg_t desc_k_word;
@@ -547,6 +348,15 @@ module htd_regs
   assign desc_crc_merged = strobe_merge(desc_crc_word, apb_pwdata, apb_pstrb);
   assign irq_enable_merged = strobe_merge(irq_enable_word, apb_pwdata, apb_pstrb);
 
+  logic irq_enable_write;
+  logic irq_enable_available_d;
+  logic [NUM_STICKY-1:0] irq_enable_sticky_d;
+
+  assign irq_enable_write = apb_write && (apb_reg_q == REG_IRQ_ENABLE);
+  assign irq_enable_sticky_d = irq_enable_write ? irq_enable_merged.sticky : irq_enable_sticky_q;
+  assign irq_enable_available_d = irq_enable_write ? irq_enable_merged.comp_available
+      : irq_enable_available_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_k_q <= '0;
@@ -566,10 +376,8 @@ module htd_regs
       if (apb_write && (apb_reg_q == REG_DESC_CRC)) begin
         desc_crc_q <= desc_crc_merged.poly;
       end
-      if (apb_write && (apb_reg_q == REG_IRQ_ENABLE)) begin
-        irq_enable_sticky_q <= irq_enable_merged.sticky;
-        irq_enable_available_q <= irq_enable_merged.comp_available;
-      end
+      irq_enable_sticky_q <= irq_enable_sticky_d;
+      irq_enable_available_q <= irq_enable_available_d;
     end
   end
 
@@ -602,8 +410,6 @@ module htd_regs
 
   // INTERRUPT
   logic [COUNT_WIDTH-1:0] comp_count_d;
-  logic irq_enable_available_d;
-  logic [NUM_STICKY-1:0] irq_enable_sticky_d;
   logic irq_d;
 
   always_comb begin
@@ -612,12 +418,6 @@ module htd_regs
       comp_count_d = comp_count + 1'b1;
     end else if (!retire_fire && completion_read && comp_pop_valid) begin
       comp_count_d = comp_count - 1'b1;
-    end
-    irq_enable_sticky_d = irq_enable_sticky_q;
-    irq_enable_available_d = irq_enable_available_q;
-    if (apb_write && (apb_reg_q == REG_IRQ_ENABLE)) begin
-      irq_enable_sticky_d = irq_enable_merged.sticky;
-      irq_enable_available_d = irq_enable_merged.comp_available;
     end
     irq_d = (|(sticky_d & irq_enable_sticky_d)) || ((comp_count_d != '0) && irq_enable_available_d);
   end
@@ -711,13 +511,6 @@ module htd_regs
   assign apb_pslverr = apb_access && apb_error;
   assign apb_prdata = (apb_read && !apb_error) ? read_word : '0;
   assign irq = irq_q;
-
-  // RING OUTPUTS
-  assign regs_slot_desc = slot_desc_q;
-  assign regs_slot_done = slot_done_q;
-  assign regs_slot_abort = slot_abort_q;
-  assign regs_q_head = head_q;
-  assign regs_q_tail = tail_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // Protection attributes and the byte offset carry no meaning for this slave.

@@ -13,10 +13,9 @@ bind htd_regs htd_regs_checker u_regs_checker (
     .apb_prdata                (apb_prdata),
     .apb_pslverr               (apb_pslverr),
     .irq                       (irq),
-    .regs_slot_desc            (regs_slot_desc),
+    .regs_slot_tag             (regs_slot_tag),
     .regs_slot_done            (regs_slot_done),
     .regs_slot_abort           (regs_slot_abort),
-    .regs_q_head               (regs_q_head),
     .regs_q_tail               (regs_q_tail),
     .loader_regs_finish_valid  (loader_regs_finish_valid),
     .loader_regs_finish        (loader_regs_finish),
@@ -43,5 +42,7 @@ bind htd_regs htd_regs_checker u_regs_checker (
     .comp_pop_ready            (comp_pop_ready),
     .comp_pop_data             (comp_pop_data),
     .comp_count                (comp_count),
-    .slot_decided_q            (slot_decided_q)
+    .head_q                    (u_job_ring.head_q),
+    .slot_desc_q               (u_job_ring.slot_desc_q),
+    .slot_decided_q            (u_job_ring.slot_decided_q)
 );

@@ -24,10 +24,9 @@ module htd_regs_checker
     input logic                        irq,
 
     // JOB RING
-    input desc_t [QUEUE_DEPTH-1:0] regs_slot_desc,
+    input tag_t  [QUEUE_DEPTH-1:0] regs_slot_tag,
     input logic  [QUEUE_DEPTH-1:0] regs_slot_done,
     input logic  [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input qptr_t                   regs_q_head,
     input qptr_t                   regs_q_tail,
 
     // FINISH EVENTS
@@ -62,7 +61,11 @@ module htd_regs_checker
     input logic                          comp_pop_ready,
     input completion_t                   comp_pop_data,
     input logic        [COUNT_WIDTH-1:0] comp_count,
-    input logic        [QUEUE_DEPTH-1:0] slot_decided_q
+
+    // JOB RING INTERNAL
+    input qptr_t                   head_q,
+    input desc_t [QUEUE_DEPTH-1:0] slot_desc_q,
+    input logic  [QUEUE_DEPTH-1:0] slot_decided_q
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -128,8 +131,8 @@ module htd_regs_checker
   logic [QUEUE_DEPTH-1:0] slot_live;
   logic apb_access;
 
-  assign ring_used  = regs_q_tail - regs_q_head;
-  assign head_slot  = regs_q_head[SLOT_WIDTH-1:0];
+  assign ring_used  = regs_q_tail - head_q;
+  assign head_slot  = head_q[SLOT_WIDTH-1:0];
   assign tail_slot  = regs_q_tail[SLOT_WIDTH-1:0];
   assign apb_access = apb_psel && apb_penable;
 
@@ -328,7 +331,7 @@ module htd_regs_checker
   logic pushed_illegal;
 
   assign push_word = apb_pwdata;
-  assign pushed_desc = regs_slot_desc[push_slot_q];
+  assign pushed_desc = slot_desc_q[push_slot_q];
   assign pushed_illegal = descriptor_illegal(pushed_desc.k, pushed_desc.f1, pushed_desc.f2);
   assign push_rejected = push_accepted_q && (pushed_illegal || push_tag_reserved_q);
 
@@ -469,6 +472,13 @@ module htd_regs_checker
   seq_t [QUEUE_DEPTH-1:0] ghost_seq_q;
   tag_t [QUEUE_DEPTH-1:0] ghost_tag_q;
   logic [QUEUE_DEPTH-1:0] ghost_pending_q;
+  logic [QUEUE_DEPTH-1:0] tag_matches_ghost;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      tag_matches_ghost[i] = (regs_slot_tag[i] == ghost_tag_q[i]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,6 +515,10 @@ module htd_regs_checker
   a_retire_own_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
     retire_fire |-> (comp_push_data.tag == ghost_tag_q[head_slot]));
+
+  a_slot_tag_as_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ghost_pending_q & ~tag_matches_ghost) == '0);
 
   a_outstanding_jobs :
   assert property (@(posedge clk) disable iff (!rst_n)
