@@ -7,13 +7,13 @@ module htd_iter_ctrl
     input logic rst_n,
 
     // JOB RING
-    input  desc_t   [QUEUE_DEPTH-1:0] regs_slot_desc,
-    input  logic    [QUEUE_DEPTH-1:0] regs_slot_abort,
-    output logic                      ctrl_regs_finish_valid,
-    output finish_t                   ctrl_regs_finish,
-    output logic                      ctrl_regs_decide_valid,
-    output slot_t                     ctrl_regs_decide_slot,
-    output logic                      ctrl_regs_half_done,
+    input  slot_entry_t                   regs_ctrl_next,
+    input  logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
+    output logic                          ctrl_regs_finish_valid,
+    output finish_t                       ctrl_regs_finish,
+    output logic                          ctrl_regs_decide_valid,
+    output slot_t                         ctrl_regs_decide_slot,
+    output logic                          ctrl_regs_half_done,
 
     // LOADER
     input  logic  loader_ctrl_job_valid,
@@ -68,10 +68,8 @@ module htd_iter_ctrl
   logic next_valid_q;
   slot_t next_slot_q;
   side_t next_side_q;
+  slot_entry_t next_entry_q;
   job_cfg_t next_cfg;
-  desc_t next_desc;
-  log2p_t next_log2p;
-  blk_len_t next_seg_len;
   logic next_take;
   logic next_aborted;
   logic next_drop;
@@ -105,19 +103,16 @@ module htd_iter_ctrl
   stop_reason_e stop_reason;
   job_rec_t rec_base;
 
-  // NEXT JOB GEOMETRY
-  assign next_desc = regs_slot_desc[next_slot_q];
-  assign next_log2p = select_log2p(next_desc.k);
-  assign next_seg_len = next_desc.k >> next_log2p;
+  // NEXT JOB CONFIGURATION
   assign next_aborted = regs_slot_abort[next_slot_q];
 
   always_comb begin
     next_cfg = '0;
     next_cfg.slot = next_slot_q;
-    next_cfg.desc = next_desc;
-    next_cfg.log2p = next_log2p;
-    next_cfg.seg_len = next_seg_len;
-    next_cfg.last_step = step_t'((next_seg_len >> 1) - 1'b1);
+    next_cfg.desc = next_entry_q.desc;
+    next_cfg.log2p = next_entry_q.geom.log2p;
+    next_cfg.seg_len = next_entry_q.geom.seg_len;
+    next_cfg.last_step = next_entry_q.geom.last_step;
     next_cfg.side = next_side_q;
     next_cfg.hd_buf = alloc_buf_q;
   end
@@ -139,6 +134,15 @@ module htd_iter_ctrl
       end else if (job_start_fire || next_drop) begin
         next_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // The ring registers the entry of the loader's job slot every cycle, and
+  // that slot holds its value in the cycle before a take, so the entry taken
+  // here is the one of the slot taken.
+  always_ff @(posedge clk) begin
+    if (next_take) begin
+      next_entry_q <= regs_ctrl_next;
     end
   end
 

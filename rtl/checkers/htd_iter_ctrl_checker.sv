@@ -3,32 +3,39 @@
 module htd_iter_ctrl_checker
   import htd_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        loader_ctrl_job_valid,
-    input logic                        ctrl_loader_job_ready,
-    input slot_t                       loader_ctrl_job_slot,
-    input side_t                       loader_ctrl_job_side,
-    input job_cfg_t                    ctrl_job_cfg,
-    input logic                        ctrl_job_start,
-    input half_cfg_t                   ctrl_half_cfg,
-    input logic                        ctrl_half_start,
-    input logic                        ctrl_dp_flush,
-    input logic                        agu_ctrl_ready,
-    input logic                        ext_ctrl_half_done,
-    input logic                        ctrl_regs_decide_valid,
-    input slot_t                       ctrl_regs_decide_slot,
-    input logic      [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input hd_state_e [NUM_HD_BUFS-1:0] ext_buf_state,
-    input logic                        ctrl_ext_alloc_valid,
-    input hd_buf_t                     ctrl_ext_alloc_buf,
-    input logic                        ctrl_ext_close_valid,
-    input hd_buf_t                     ctrl_ext_close_buf,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          loader_ctrl_job_valid,
+    input logic                          ctrl_loader_job_ready,
+    input slot_t                         loader_ctrl_job_slot,
+    input side_t                         loader_ctrl_job_side,
+    input slot_entry_t                   regs_ctrl_next,
+    // verilator lint_off UNUSEDSIGNAL
+    // The buffer of the next job is not known before its start.
+    input job_cfg_t                      ctrl_next_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                          ctrl_next_setup,
+    input logic                          next_valid_q,
+    input job_cfg_t                      ctrl_job_cfg,
+    input logic                          ctrl_job_start,
+    input half_cfg_t                     ctrl_half_cfg,
+    input logic                          ctrl_half_start,
+    input logic                          ctrl_dp_flush,
+    input logic                          agu_ctrl_ready,
+    input logic                          ext_ctrl_half_done,
+    input logic                          ctrl_regs_decide_valid,
+    input slot_t                         ctrl_regs_decide_slot,
+    input logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
+    input hd_state_e   [NUM_HD_BUFS-1:0] ext_buf_state,
+    input logic                          ctrl_ext_alloc_valid,
+    input hd_buf_t                       ctrl_ext_alloc_buf,
+    input logic                          ctrl_ext_close_valid,
+    input hd_buf_t                       ctrl_ext_close_buf,
     // verilator lint_off UNUSEDSIGNAL
     // Only the slot and the abort flag of the record are checked.
-    input job_rec_t                    ctrl_ext_close_rec,
+    input job_rec_t                      ctrl_ext_close_rec,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                        ctrl_crc_final_valid
+    input logic                          ctrl_crc_final_valid
 );
 
   logic half_running_q;
@@ -110,6 +117,33 @@ module htd_iter_ctrl_checker
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_crc_final_valid |-> ctrl_ext_close_valid);
 
   // HAND-OVER
+  logic take;
+
+  assign take = loader_ctrl_job_valid && ctrl_loader_job_ready;
+
+  // The ring registers the entry of the loader's job slot one cycle ahead, so
+  // the slot must not move into the take.
+  take_slot_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> $stable(loader_ctrl_job_slot));
+
+  take_next_cfg_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take |=> ctrl_next_setup && (ctrl_next_cfg.slot == $past(
+      loader_ctrl_job_slot
+  )) && (ctrl_next_cfg.side == $past(
+      loader_ctrl_job_side
+  )));
+
+  // While a taken job waits, its configuration agrees with the ring's entry
+  // for its slot whenever the ring port shows that slot.
+  next_cfg_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) next_valid_q && ($past(
+      loader_ctrl_job_slot
+  ) == ctrl_next_cfg.slot) |-> (ctrl_next_cfg.desc == regs_ctrl_next.desc) &&
+      (ctrl_next_cfg.log2p == regs_ctrl_next.geom.log2p) &&
+      (ctrl_next_cfg.seg_len == regs_ctrl_next.geom.seg_len) &&
+      (ctrl_next_cfg.last_step == regs_ctrl_next.geom.last_step));
+
   handover_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     (loader_ctrl_job_valid && !ctrl_loader_job_ready) |=>
