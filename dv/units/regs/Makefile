@@ -11,21 +11,25 @@ OBJ := $(BUILD)/obj_s$(NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH)
 
 OWN_SOURCES := \
 	$(RTL)/htd_regs_pkg.sv \
+	$(RTL)/htd_job_ring.sv \
 	$(RTL)/htd_regs.sv \
 	$(RTL)/checkers/htd_regs_checker.sv \
-	$(RTL)/checkers/htd_regs_bind.sv
+	$(RTL)/checkers/htd_regs_bind.sv \
+	$(RTL)/checkers/htd_job_ring_checker.sv \
+	$(RTL)/checkers/htd_job_ring_bind.sv
 SOURCES := $(RTL)/htd_pkg.sv $(RTL)/htd_fifo.sv $(OWN_SOURCES)
 
-TB := $(CURDIR)/tb_regs.cpp $(CURDIR)/regs_model.cpp
+MODEL := $(ROOT)/dv/model
+TB := $(CURDIR)/tb_regs.cpp $(CURDIR)/regs_model.cpp $(MODEL)/code.cpp $(MODEL)/channel.cpp
 VFLAGS := -Wall --assert $(DEFINES) --top-module $(TOP) -Mdir $(OBJ) --x-assign unique --x-initial unique
-CXXFLAGS := -O1 -std=c++17 -I$(ROOT)/include $(DEFINES)
+CXXFLAGS := -O1 -std=c++17 -I$(ROOT)/include -I$(MODEL) $(DEFINES)
 
 .PHONY: test lint clean
 
 test: $(OBJ)/V$(TOP)
 	$(OBJ)/V$(TOP) +verilator+rand+reset+2
 
-$(OBJ)/V$(TOP): $(SOURCES) $(TB) regs_model.h lint.vlt $(ROOT)/include/htd_regs.h Makefile
+$(OBJ)/V$(TOP): $(SOURCES) $(TB) regs_model.h $(MODEL)/htd_model.h lint.vlt $(ROOT)/include/htd_regs.h Makefile
 	mkdir -p $(OBJ)
 	verilator --cc --exe --build -j 2 $(VFLAGS) -CFLAGS "$(CXXFLAGS)" lint.vlt $(SOURCES) $(TB)
 

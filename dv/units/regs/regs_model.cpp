@@ -2,6 +2,8 @@
 
 #include <set>
 
+#include "htd_model.h"
+
 namespace {
 
 constexpr uint32_t ID_VALUE = 0x48544443u;
@@ -76,6 +78,20 @@ void RegsModel::reset() {
 bool RegsModel::k_in_lte_set(unsigned k) {
   static const std::set<unsigned> sizes = build_lte_set();
   return sizes.count(k) != 0;
+}
+
+// P from the decoder model's rule. The segment length and the step count keep the widths of their
+// fields, so an illegal K stores what the ring would.
+Geometry RegsModel::geometry(unsigned k) const {
+  const unsigned rows_max = 6144 / cfg_.num_siso / 2;
+  unsigned step_width = 0;
+  while ((1u << step_width) < rows_max) ++step_width;
+  const unsigned p = unsigned(htd_model::select_p(int(k), int(cfg_.num_siso)));
+  Geometry g;
+  while ((1u << g.log2p) < p) ++g.log2p;
+  g.seg_len = (k / p) & 0x1FFFu;
+  g.last_step = (g.seg_len / 2 - 1) & ((1u << step_width) - 1);
+  return g;
 }
 
 uint16_t RegsModel::done_mask() const {
@@ -280,7 +296,13 @@ void RegsModel::step(const CycleIn &in) {
     ring_.pop_front();
     head_ = (head_ + 1) & 31u;
   }
-  if (push) ring_.push_back(pushed);
+  if (push) {
+    SlotEntry &slot = entries_[(head_ + ring_.size()) & 15u];
+    slot.written = true;
+    slot.desc = pushed.desc;
+    slot.geom = geometry(pushed.desc.k);
+    ring_.push_back(pushed);
+  }
 
   // Reserved tags, each freed on its own. A reservation in the cycle of a
   // free of the same tag survives it.

@@ -68,6 +68,8 @@ struct CycleIn {
   bool unknown_packet = false;
   bool siso_busy = false;
   bool half_done = false;
+  unsigned read_slot = 0;  // loader's read address
+  unsigned job_slot = 0;   // loader's job slot
 };
 
 struct CycleOut {
@@ -94,6 +96,23 @@ struct Descriptor {
   }
 };
 
+// Geometry of a job: P = 2^log2p lanes of seg_len positions, last_step radix-4 steps minus one.
+struct Geometry {
+  unsigned log2p = 0;
+  unsigned seg_len = 0;
+  unsigned last_step = 0;
+  bool operator==(const Geometry &o) const {
+    return log2p == o.log2p && seg_len == o.seg_len && last_step == o.last_step;
+  }
+};
+
+// Contents of a ring slot, kept after the job leaves until the next push into the slot.
+struct SlotEntry {
+  bool written = false;
+  Descriptor desc;
+  Geometry geom;
+};
+
 struct Job {
   Descriptor desc;
   bool done = false;
@@ -115,6 +134,7 @@ class RegsModel {
   void step(const CycleIn &in);
 
   static bool k_in_lte_set(unsigned k);
+  Geometry geometry(unsigned k) const;
 
   // Ring view
   unsigned head() const { return head_; }
@@ -126,6 +146,7 @@ class RegsModel {
   uint16_t done_mask() const;
   uint16_t abort_mask() const;
   uint32_t stat(unsigned index) const { return stats_[index]; }
+  const SlotEntry &entry(unsigned slot) const { return entries_[slot & 15u]; }
 
  private:
   enum { NUM_SLOTS = 16, FIFO_DEPTH = 16 };
@@ -138,6 +159,7 @@ class RegsModel {
 
   ModelConfig cfg_;
   std::deque<Job> ring_;
+  SlotEntry entries_[NUM_SLOTS];  // not cleared by a reset, as in the ring
   unsigned head_ = 0;
   std::deque<uint32_t> fifo_;  // COMPLETION register images
   std::bitset<256> reserved_;

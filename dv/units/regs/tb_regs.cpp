@@ -45,7 +45,7 @@ static_assert(HTD_JOB_OK == ST_OK && HTD_JOB_REJECTED == ST_REJECTED &&
 
 constexpr uint32_t field(uint32_t word, uint32_t mask, uint32_t shift) { return (word & mask) >> shift; }
 
-constexpr unsigned DESC_BITS = 77;
+constexpr unsigned TAG_BITS = 8;
 constexpr unsigned SRC_LOADER = 0;
 constexpr unsigned SRC_CTRL = 1;
 constexpr unsigned SRC_OUTPUT = 2;
@@ -62,6 +62,54 @@ uint64_t wide_bits(const uint32_t *words, unsigned lsb, unsigned width) {
 uint16_t pack_finish(const FinishIn &f) {
   return uint16_t((f.slot & 0xF) << 10 | (f.status & 3) << 8 | (f.halves & 0x1F) << 3 |
                   (f.crc_pass ? 1u : 0u) << 2 | (f.stop & 3));
+}
+
+// Field widths of the build, from the specification's limits
+unsigned step_width() {
+  unsigned width = 0;
+  while ((1u << width) < 6144u / HTD_NUM_SISO / 2) ++width;
+  return width;
+}
+
+Descriptor unpack_descriptor(const uint32_t *words, unsigned base) {
+  Descriptor d;
+  d.scale_off = wide_bits(words, base + 0, 1);
+  d.stop_agree_en = wide_bits(words, base + 1, 1);
+  d.stop_crc_en = wide_bits(words, base + 2, 1);
+  d.iter_m1 = unsigned(wide_bits(words, base + 3, 3));
+  d.crc_poly = uint32_t(wide_bits(words, base + 6, 24));
+  d.f2 = unsigned(wide_bits(words, base + 30, 13));
+  d.f1 = unsigned(wide_bits(words, base + 43, 13));
+  d.k = unsigned(wide_bits(words, base + 56, 13));
+  d.tag = unsigned(wide_bits(words, base + 69, 8));
+  return d;
+}
+
+// Loader read entry {tag, log2p, seg_len}
+struct LoadEntry {
+  unsigned tag = 0;
+  unsigned log2p = 0;
+  unsigned seg_len = 0;
+};
+
+LoadEntry unpack_load_entry(uint32_t word) {
+  LoadEntry e;
+  e.seg_len = word & 0x1FFFu;
+  e.log2p = (word >> 13) & 7u;
+  e.tag = (word >> 16) & 0xFFu;
+  return e;
+}
+
+// Controller read entry {desc, geom}
+SlotEntry unpack_slot_entry(const uint32_t *words) {
+  const unsigned sw = step_width();
+  SlotEntry e;
+  e.written = true;
+  e.geom.last_step = unsigned(wide_bits(words, 0, sw));
+  e.geom.seg_len = unsigned(wide_bits(words, sw, 13));
+  e.geom.log2p = unsigned(wide_bits(words, sw + 13, 3));
+  e.desc = unpack_descriptor(words, sw + 16);
+  return e;
 }
 
 struct Completion {
@@ -157,6 +205,7 @@ class Bench {
       if (dut_->apb_pready) fail("apb_pready high in reset");
       if (dut_->irq) fail("irq high in reset");
       tick();
+      expect_ports(in, model_.entry(in.job_slot));
     }
     dut_->clk = 0;
     dut_->rst_n = 1;
@@ -192,8 +241,10 @@ class Bench {
     compare_ring();
 
     unsigned assertion_errors_before = ctx_->errorCount();
+    const SlotEntry ctrl_before = model_.entry(in.job_slot);
     tick();
     model_.step(in);
+    expect_ports(in, ctrl_before);
     if (ctx_->errorCount() != assertion_errors_before) fail("checker assertion failed");
     return got;
   }
@@ -265,6 +316,16 @@ class Bench {
   // Slot of the n-th oldest job in the ring.
   unsigned slot_at(unsigned index) const { return model_.slot_of(index); }
 
+  // READ PORTS
+  // The slots the loader names from the next cycle on, random when negative.
+  void name_slots(int read_slot, int job_slot) {
+    forced_read_slot_ = read_slot;
+    forced_job_slot_ = job_slot;
+  }
+  LoadEntry loader_cur() const { return unpack_load_entry(dut_->regs_loader_cur); }
+  LoadEntry loader_next() const { return unpack_load_entry(dut_->regs_loader_next); }
+  SlotEntry ctrl_next() const { return unpack_slot_entry(dut_->regs_ctrl_next.data()); }
+
  private:
   void idle_inputs() { drive(CycleIn()); }
 
@@ -292,6 +353,40 @@ class Bench {
     dut_->loader_regs_unknown_packet = in.unknown_packet;
     dut_->siso_regs_busy = in.siso_busy;
     dut_->ctrl_regs_half_done = in.half_done;
+    dut_->loader_regs_read_slot = in.read_slot & 15u;
+    dut_->loader_regs_job_slot = in.job_slot & 15u;
+  }
+
+  // The loader ports show the named slot as it is after the cycle's push, and the controller
+  // port shows it as it was before.
+  void expect_ports(const CycleIn &in, const SlotEntry &ctrl_before) {
+    port_cur_ = model_.entry(in.read_slot);
+    port_next_ = model_.entry((in.read_slot + 1) & 15u);
+    port_ctrl_ = ctrl_before;
+    port_slot_ = in.read_slot & 15u;
+    port_job_slot_ = in.job_slot & 15u;
+  }
+
+  void compare_load_port(const char *port, const LoadEntry &got, const SlotEntry &want,
+                         unsigned slot) {
+    if (!want.written) return;
+    if (got.tag != want.desc.tag || got.log2p != want.geom.log2p ||
+        got.seg_len != want.geom.seg_len)
+      fail("%s of slot %u: tag 0x%02x log2p %u seg_len %u, model 0x%02x %u %u", port, slot,
+           got.tag, got.log2p, got.seg_len, want.desc.tag, want.geom.log2p, want.geom.seg_len);
+  }
+
+  void compare_ports() {
+    compare_load_port("regs_loader_cur", loader_cur(), port_cur_, port_slot_);
+    compare_load_port("regs_loader_next", loader_next(), port_next_, (port_slot_ + 1) & 15u);
+    if (!port_ctrl_.written) return;
+    SlotEntry got = ctrl_next();
+    if (!(got.desc == port_ctrl_.desc))
+      fail("regs_ctrl_next descriptor of slot %u differs from the model", port_job_slot_);
+    if (!(got.geom == port_ctrl_.geom))
+      fail("regs_ctrl_next geometry of slot %u: log2p %u seg_len %u last_step %u, model %u %u %u",
+           port_job_slot_, got.geom.log2p, got.geom.seg_len, got.geom.last_step,
+           port_ctrl_.geom.log2p, port_ctrl_.geom.seg_len, port_ctrl_.geom.last_step);
   }
 
   void tick() {
@@ -303,28 +398,19 @@ class Bench {
   }
 
   void compare_ring() {
-    if (dut_->regs_q_head != model_.head()) fail("regs_q_head %u, model %u", dut_->regs_q_head, model_.head());
     if (dut_->regs_q_tail != model_.tail()) fail("regs_q_tail %u, model %u", dut_->regs_q_tail, model_.tail());
     if (dut_->regs_slot_done != model_.done_mask())
       fail("regs_slot_done 0x%04x, model 0x%04x", dut_->regs_slot_done, model_.done_mask());
     if (dut_->regs_slot_abort != model_.abort_mask())
       fail("regs_slot_abort 0x%04x, model 0x%04x", dut_->regs_slot_abort, model_.abort_mask());
-    const uint32_t *words = dut_->regs_slot_desc.data();
+    const uint32_t *words = dut_->regs_slot_tag.data();
     for (size_t j = 0; j < model_.ring().size(); ++j) {
       unsigned slot = model_.slot_of(j);
-      unsigned base = slot * DESC_BITS;
-      Descriptor got;
-      got.scale_off = wide_bits(words, base + 0, 1);
-      got.stop_agree_en = wide_bits(words, base + 1, 1);
-      got.stop_crc_en = wide_bits(words, base + 2, 1);
-      got.iter_m1 = unsigned(wide_bits(words, base + 3, 3));
-      got.crc_poly = uint32_t(wide_bits(words, base + 6, 24));
-      got.f2 = unsigned(wide_bits(words, base + 30, 13));
-      got.f1 = unsigned(wide_bits(words, base + 43, 13));
-      got.k = unsigned(wide_bits(words, base + 56, 13));
-      got.tag = unsigned(wide_bits(words, base + 69, 8));
-      if (!(got == model_.ring()[j].desc)) fail("regs_slot_desc[%u] differs from the model", slot);
+      unsigned got = unsigned(wide_bits(words, slot * TAG_BITS, TAG_BITS));
+      if (got != model_.ring()[j].desc.tag)
+        fail("regs_slot_tag[%u] 0x%02x, model 0x%02x", slot, got, model_.ring()[j].desc.tag);
     }
+    compare_ports();
   }
 
   // Random finish, decision and loader events, only at legal targets. As in the engine, a job
@@ -369,6 +455,24 @@ class Bench {
     in.unknown_packet = in.unknown_packet || chance(env_.unknown);
     in.siso_busy = in.siso_busy || chance(env_.busy);
     in.half_done = in.half_done || chance(env_.half);
+
+    // The loader reads at the tail or just below it often, so that pushes meet both ports.
+    const unsigned tail_slot = model_.tail() & 15u;
+    switch (random(4)) {
+      case 0:
+        in.read_slot = tail_slot;
+        break;
+      case 1:
+        in.read_slot = (tail_slot + 15) & 15u;
+        break;
+      default:
+        in.read_slot = random(16);
+        break;
+    }
+    in.job_slot = (ring.empty() || chance(0.3)) ? random(16)
+                                                : model_.slot_of(random(unsigned(ring.size())));
+    if (forced_read_slot_ >= 0) in.read_slot = unsigned(forced_read_slot_);
+    if (forced_job_slot_ >= 0) in.job_slot = unsigned(forced_job_slot_);
   }
 
   std::unique_ptr<VerilatedContext> ctx_;
@@ -380,6 +484,13 @@ class Bench {
   std::string name_;
   unsigned errors_ = 0;
   uint64_t cycle_ = 0;
+  int forced_read_slot_ = -1;
+  int forced_job_slot_ = -1;
+  SlotEntry port_cur_;
+  SlotEntry port_next_;
+  SlotEntry port_ctrl_;
+  unsigned port_slot_ = 0;
+  unsigned port_job_slot_ = 0;
 };
 
 // Legal QPP-like parameters for a block size (validity only, not a permutation check).
@@ -1070,6 +1181,79 @@ void test_reset_mid_traffic(Bench &b) {
   }
 }
 
+// Geometry stored at push, seen through the three read ports. The loader names the pushed
+// slot in the push cycle, directly or as the slot below it, so the push reaches its ports
+// through the bypass.
+void test_geometry(Bench &b) {
+  std::vector<unsigned> sizes = {0, 8, 32, 44, 520, 6152, 8191};
+  for (unsigned k = 40; k <= 6144; ++k)
+    if (RegsModel::k_in_lte_set(k)) sizes.push_back(k);
+  unsigned round = 0;
+  for (unsigned k : sizes) {
+    unsigned f1, f2;
+    legal_params(k, f1, f2);
+    b.write(OFF_DESC_K, k);
+    b.write(OFF_DESC_F, (f2 << 16) | f1);
+    const unsigned slot = b.model().tail() & 15u;
+    b.name_slots(int(round & 1 ? (slot + 15) & 15u : slot), int(slot));
+    b.push_tag(round++ & 0xFF);
+    const Geometry want = b.model().geometry(k);
+    const LoadEntry cur = b.loader_cur();
+    const LoadEntry next = b.loader_next();
+    const LoadEntry &read = (round & 1) ? cur : next;
+    if (read.log2p != want.log2p || read.seg_len != want.seg_len)
+      b.fail("K=%u: loader port log2p %u seg_len %u, model %u %u", k, read.log2p, read.seg_len,
+             want.log2p, want.seg_len);
+    b.idle(1);
+    const SlotEntry ctrl = b.ctrl_next();
+    if (!(ctrl.geom == want) || ctrl.desc.k != k)
+      b.fail("K=%u: controller port K %u log2p %u seg_len %u last_step %u", k, ctrl.desc.k,
+             ctrl.geom.log2p, ctrl.geom.seg_len, ctrl.geom.last_step);
+    if (RegsModel::k_in_lte_set(k)) b.finish_next(SRC_OUTPUT, slot, ST_OK, 2, true, 2);
+    b.idle(2);
+    b.read(OFF_COMPLETION);
+  }
+
+  // The corners of the specification, worked by hand
+  struct Corner {
+    unsigned k, num_siso, log2p, seg_len, last_step;
+  };
+  const Corner corners[] = {
+      {40, 16, 0, 40, 19},     {40, 8, 0, 40, 19},     {40, 4, 0, 40, 19},
+      {48, 16, 0, 48, 23},     {64, 16, 1, 32, 15},    {1056, 16, 4, 66, 32},
+      {528, 16, 3, 66, 32},    {528, 4, 2, 132, 65},   {4160, 16, 4, 260, 129},
+      {4160, 8, 3, 520, 259},  {4160, 4, 2, 1040, 519}, {6144, 16, 4, 384, 191},
+      {6144, 8, 3, 768, 383},  {6144, 4, 2, 1536, 767}};
+  unsigned checked = 0;
+  for (const Corner &c : corners) {
+    if (c.num_siso != HTD_NUM_SISO) continue;
+    ++checked;
+    unsigned f1, f2;
+    legal_params(c.k, f1, f2);
+    b.write(OFF_DESC_K, c.k);
+    b.write(OFF_DESC_F, (f2 << 16) | f1);
+    const unsigned slot = b.model().tail() & 15u;
+    b.name_slots(int(slot), int(slot));
+    b.push_tag(0xC0);
+    b.idle(2);
+    const SlotEntry got = b.ctrl_next();
+    if (got.geom.log2p != c.log2p || got.geom.seg_len != c.seg_len ||
+        got.geom.last_step != c.last_step)
+      b.fail("K=%u at S=%u: log2p %u seg_len %u last_step %u, by hand %u %u %u", c.k, c.num_siso,
+             got.geom.log2p, got.geom.seg_len, got.geom.last_step, c.log2p, c.seg_len,
+             c.last_step);
+    const LoadEntry cur = b.loader_cur();
+    if (cur.log2p != c.log2p || cur.seg_len != c.seg_len || cur.tag != 0xC0)
+      b.fail("K=%u at S=%u: loader port log2p %u seg_len %u", c.k, c.num_siso, cur.log2p,
+             cur.seg_len);
+    b.finish_next(SRC_OUTPUT, slot, ST_OK, 2, true, 2);
+    b.idle(2);
+    b.read(OFF_COMPLETION);
+  }
+  b.expect(checked >= 2, "hand-worked corners of this build");
+  b.name_slots(-1, -1);
+}
+
 void test_random(Bench &b) {
   b.env().finish = 0.15;
   b.env().decide = 0.05;
@@ -1131,6 +1315,7 @@ int main(int argc, char **argv) {
       {"reserved_tags_apart", test_reserved_tags_apart},
       {"statistics", test_statistics},
       {"reset_mid_traffic", test_reset_mid_traffic},
+      {"geometry", test_geometry},
       {"random_1", test_random},
       {"random_2", test_random},
       {"random_3", test_random},
