@@ -7,9 +7,8 @@ bind htd_regs htd_regs_queue_props u_queue_props (
     .apb_paddr               (apb_paddr),
     .apb_pwdata              (apb_pwdata),
     .apb_pstrb               (apb_pstrb),
-    .regs_slot_desc          (regs_slot_desc),
+    .regs_slot_tag           (regs_slot_tag),
     .regs_slot_done          (regs_slot_done),
-    .regs_q_head             (regs_q_head),
     .regs_q_tail             (regs_q_tail),
     .loader_regs_finish_valid(loader_regs_finish_valid),
     .loader_regs_finish      (loader_regs_finish),
@@ -25,5 +24,6 @@ bind htd_regs htd_regs_queue_props u_queue_props (
     .comp_pop_valid          (comp_pop_valid),
     .comp_pop_ready          (comp_pop_ready),
     .comp_pop_data           (comp_pop_data),
-    .comp_count              (comp_count)
+    .comp_count              (comp_count),
+    .head_q                  (u_job_ring.head_q)
 );

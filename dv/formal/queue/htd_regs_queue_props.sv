@@ -19,9 +19,8 @@ module htd_regs_queue_props
     input logic [APB_DATA_WIDTH/8-1:0] apb_pstrb,
 
     // JOB RING
-    input desc_t [QUEUE_DEPTH-1:0] regs_slot_desc,
+    input tag_t  [QUEUE_DEPTH-1:0] regs_slot_tag,
     input logic  [QUEUE_DEPTH-1:0] regs_slot_done,
-    input qptr_t                   regs_q_head,
     input qptr_t                   regs_q_tail,
 
     // FINISH EVENTS
@@ -41,7 +40,10 @@ module htd_regs_queue_props
     input logic                          comp_pop_valid,
     input logic                          comp_pop_ready,
     input completion_t                   comp_pop_data,
-    input logic        [COUNT_WIDTH-1:0] comp_count
+    input logic        [COUNT_WIDTH-1:0] comp_count,
+
+    // JOB RING INTERNAL
+    input qptr_t head_q
 );
 
   typedef enum logic [1:0] {
@@ -63,8 +65,8 @@ module htd_regs_queue_props
   logic [QUEUE_DEPTH-1:0] slot_live;
   logic comp_pop_fire;
 
-  assign ring_used = regs_q_tail - regs_q_head;
-  assign head_slot = regs_q_head[SLOT_WIDTH-1:0];
+  assign ring_used = regs_q_tail - head_q;
+  assign head_slot = head_q[SLOT_WIDTH-1:0];
   assign tail_slot = regs_q_tail[SLOT_WIDTH-1:0];
   assign comp_pop_fire = comp_pop_valid && comp_pop_ready;
 
@@ -213,7 +215,7 @@ module htd_regs_queue_props
       if (track_q == TRACK_RING) begin
         assert (ahead_q < ring_used);
         assert (slot_t'(head_slot + ahead_q[SLOT_WIDTH-1:0]) == tracked_slot_q);
-        assert (regs_slot_desc[tracked_slot_q].tag == tracked_tag_q);
+        assert (regs_slot_tag[tracked_slot_q] == tracked_tag_q);
       end
 
       // Retired in push order with its own tag

@@ -15,9 +15,9 @@ cover: depth 20
 smtbmc yices
 
 [script]
-prove: read_slang --top htd_regs htd_pkg.sv htd_regs_pkg.sv htd_fifo.sv htd_regs.sv htd_regs_queue_props.sv htd_regs_queue_bind.sv
-fifo: read_slang -D HTD_QUEUE_THROUGH_FIFO --top htd_regs htd_pkg.sv htd_regs_pkg.sv htd_fifo.sv htd_regs.sv htd_regs_queue_props.sv htd_regs_queue_bind.sv
-cover: read_slang -D HTD_QUEUE_THROUGH_FIFO --top htd_regs htd_pkg.sv htd_regs_pkg.sv htd_fifo.sv htd_regs.sv htd_regs_queue_props.sv htd_regs_queue_bind.sv
+prove: read_slang --top htd_regs htd_pkg.sv htd_regs_pkg.sv htd_fifo.sv htd_job_ring.sv htd_regs.sv htd_regs_queue_props.sv htd_regs_queue_bind.sv
+fifo: read_slang -D HTD_QUEUE_THROUGH_FIFO --top htd_regs htd_pkg.sv htd_regs_pkg.sv htd_fifo.sv htd_job_ring.sv htd_regs.sv htd_regs_queue_props.sv htd_regs_queue_bind.sv
+cover: read_slang -D HTD_QUEUE_THROUGH_FIFO --top htd_regs htd_pkg.sv htd_regs_pkg.sv htd_fifo.sv htd_job_ring.sv htd_regs.sv htd_regs_queue_props.sv htd_regs_queue_bind.sv
 prep -top htd_regs
 setundef -undriven -anyseq
 
@@ -25,6 +25,7 @@ setundef -undriven -anyseq
 ../../../rtl/htd_pkg.sv
 ../../../rtl/htd_regs_pkg.sv
 ../../../rtl/htd_fifo.sv
+../../../rtl/htd_job_ring.sv
 ../../../rtl/htd_regs.sv
 htd_regs_queue_props.sv
 htd_regs_queue_bind.sv
