@@ -12,7 +12,7 @@ bind htd_turbo_decoder htd_cover_points u_cover_points (
     .llr_tready(llr_tready),
     .hard_tvalid(hard_tvalid),
     .hard_tready(hard_tready),
-    .regs_q_head(regs_q_head),
+    .ring_head_q(u_regs.u_job_ring.head_q),
     .regs_q_tail(regs_q_tail),
     .ctrl_job_cfg(ctrl_job_cfg),
     .ctrl_job_start(ctrl_job_start),

@@ -27,7 +27,7 @@ module htd_cover_points
     input logic hard_tready,
 
     // JOB RING
-    input qptr_t regs_q_head,
+    input qptr_t ring_head_q,
     input qptr_t regs_q_tail,
 
     // CONTROLLER BROADCASTS
@@ -204,7 +204,7 @@ module htd_cover_points
 
   cp_ring_full :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (regs_q_tail - regs_q_head) == qptr_t'(QUEUE_DEPTH));
+      (regs_q_tail - ring_head_q) == qptr_t'(QUEUE_DEPTH));
 
   cp_completion_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n)
