@@ -517,13 +517,16 @@ follow ``source_destination_meaning``. ``ctrl_*`` broadcasts come from
 ``htd_iter_ctrl``, ``agu_issue`` from ``htd_qpp_agu`` and ``siso_out`` from
 ``htd_siso_array``. Struct types are in ``htd_pkg``.
 
-Job ring (``htd_regs``)
+Job ring (``htd_job_ring`` in ``htd_regs``)
    Every pushed descriptor takes a slot of a 16-slot ring and keeps it until its
    completion moves to the completion FIFO, so completions leave in submission
-   order whatever unit finishes a job. The ring exports
-   ``regs_slot_desc[16]``, ``regs_slot_done[16]``, ``regs_slot_abort[16]``,
-   ``regs_q_head`` and ``regs_q_tail`` (5-bit pointers with wrap bit). Units
-   finish a slot with ``*_regs_finish_valid`` and ``*_regs_finish``
+   order whatever unit finishes a job. The push stores the job's geometry
+   (``geom_t``: log2 P, ``M`` and the last radix-4 step, from ``job_geometry``
+   of the staged K) with the descriptor, and no unit derives P from K after
+   that. The ring exports ``regs_slot_tag[16]``, ``regs_slot_done[16]``,
+   ``regs_slot_abort[16]`` and ``regs_q_tail`` (5-bit pointer with wrap bit),
+   all from flops, and serves the slot entries through registered read ports.
+   Units finish a slot with ``*_regs_finish_valid`` and ``*_regs_finish``
    (``finish_t``), and several units may finish different slots in one cycle.
    A rejected descriptor is finished at push. ``htd_iter_ctrl`` marks a slot
    decided with ``ctrl_regs_decide_valid`` and ``ctrl_regs_decide_slot``, which
@@ -535,6 +538,46 @@ Job ring (``htd_regs``)
    and an abort-marked slot is always finished ABORTED. The checkers assert
    both.
 
+Ring read ports
+   The loader and the controller name a slot from one of their flops, and the
+   ring loads the entry of that slot into a register in every cycle.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Port
+        - Type
+        - Direction
+        - Meaning
+      * - ``loader_regs_read_slot``
+        - ``slot_t``
+        - in
+        - Slot the loader expects input for
+      * - ``regs_loader_cur``
+        - ``load_entry_t``
+        - out
+        - Tag, log2 P and ``M`` of the slot named in the previous cycle
+      * - ``regs_loader_next``
+        - ``load_entry_t``
+        - out
+        - The same for the slot above it, with a 4-bit wrap
+      * - ``loader_regs_job_slot``
+        - ``slot_t``
+        - in
+        - Slot of the job offered to the controller (``loader_ctrl_job_slot``)
+      * - ``regs_ctrl_next``
+        - ``slot_entry_t``
+        - out
+        - Descriptor and geometry of the slot named in the previous cycle
+
+   A loader port takes the push data when a push writes its slot in the same
+   cycle. It then holds what a plain read would return one cycle later, and a
+   job pushed in cycle P can be read from P+1. The loader's expected pointer moves
+   by at most one slot per cycle. In the cycle after a move the loader uses
+   ``regs_loader_next``, and otherwise ``regs_loader_cur``, which in both cases
+   is the entry of its current expected slot. The controller port has no
+   bypass, because a push never writes a live slot.
+
 Loader to controller
    ``loader_ctrl_job_valid``, ``loader_ctrl_job_slot``, ``loader_ctrl_job_side``
    and ``ctrl_loader_job_ready`` hand over loaded jobs in order. The controller
@@ -545,11 +588,23 @@ Job and half configuration
    ``ctrl_job_cfg`` (``job_cfg_t``) holds the decoding job and changes only with
    the one-cycle ``ctrl_job_start``. ``ctrl_half_cfg`` (``half_cfg_t``) changes
    only with ``ctrl_half_start``. The controller takes the next loaded job while
-   the current one decodes and presents it on ``ctrl_next_cfg`` with a
-   ``ctrl_next_setup`` pulse. The CRC unit prepares that job's constants in the
-   background and shows ``crc_ctrl_ready`` when they are done, and the next job
-   starts only then, so a job switch costs no more than a half switch. The AGU
-   sets up its QPP constants in ``LANE_WIDTH + 4`` cycles after
+   the current one decodes. In the take cycle it captures ``regs_ctrl_next``
+   with the loader's slot and side, and from the next cycle it presents the job
+   on ``ctrl_next_cfg`` with a ``ctrl_next_setup`` pulse. ``ctrl_next_cfg``
+   comes from flops only, with the buffer the job will get at its start. The
+   capture relies on two facts, which the checkers assert:
+
+   * ``loader_ctrl_job_slot`` holds its value in the cycle before a take, which
+     makes ``regs_ctrl_next`` the entry of the slot taken.
+   * The entry of a live slot never changes, because a push writes only a free
+     slot.
+
+   The abort flags of the next job and of the decoding job are selected from
+   ``regs_slot_abort`` by the controller's own slot flops, and an abort is seen
+   in the cycle after its write. The CRC unit prepares the next job's constants
+   in the background and shows ``crc_ctrl_ready`` when they are done, and the
+   next job starts only then, so a job switch costs no more than a half switch.
+   The AGU sets up its QPP constants in ``LANE_WIDTH + 4`` cycles after
    ``ctrl_job_start`` and shows ``agu_ctrl_ready``. This ends long before half
    0 does, so the controller never waits for it, and its checker asserts it at
    every interleaved half start.
