@@ -101,6 +101,23 @@ Registers
        number of halves moves in only after its CRC second pass, which at
        S=4 can end after the drain reaches it, so its entry is awaited for
        up to a job's cycle bound.
+   * - ``push_at_free_read``
+     - A push in every cycle from four before to three after the cycle in
+       which the head completion enters the FIFO and frees its slot. The
+       head job's only output beat is held and then released, so the entry
+       falls three cycles after the beat. The jobs behind it have finished,
+       or the youngest decodes, so the freed slot is the next one the loader
+       and the controller read. With 16 slots taken the push is refused with
+       ``pslverr`` and ``SLOT_FULL`` up to the entry cycle and accepted from
+       the next. With 15 taken every push is accepted. The pushed job decodes
+       exactly.
+   * - ``comp_full_at_take``
+     - Sixteen completions fill the FIFO and a decoded job waits in its slot.
+       A single pop is swept from three cycles before the tail beat of a job
+       loaded behind a decoding one to 40 cycles after the decision ahead,
+       and on an idle engine to 40 cycles after the job's start. ``LEVEL``
+       read two cycles after the pop shows 16 completions and one slot
+       fewer, and every completion is then read in order.
    * - ``reg_readonly_writes``
      - Writes of all ones and all zeros to every read-only register, with
        every readable register read before and after each write. The
@@ -162,6 +179,13 @@ Decoding
        neighbours, first the smallest and largest K of every P, K=40 and K=48
        at P=1, and one window per lane, then random sizes. Back-to-back
        neighbours must change P in both directions.
+   * - ``p_change_back_to_back``
+     - K=6144 and K=40 alternate in one packet stream without a gap, then the
+       smallest and largest K of each P follow each other so that every
+       ordered pair of P values meets, with early stop off and on. P follows
+       the rule of the microarchitecture notes, kept in the test apart from
+       the model. With early stop off, every change of P is taken while the
+       job ahead decodes.
    * - ``corner_noiseless_6iter``
      - Six iterations on noiseless input
    * - ``pair_long_short``
@@ -295,6 +319,12 @@ Abort and reset
        their completions wait behind an older job. Each sets
        ``ABORT_NO_MATCH``, or takes a later open job of the tag, and the
        completions and job counters are unchanged.
+   * - ``abort_next_at_take``
+     - Abort of a job loaded behind a decoding one, swept over every cycle
+       from three before its tail beat to 40 after the decision ahead, in
+       both orders of K=40 and K=1024, and on an idle engine to 40 cycles
+       after the job's start. The job completes ABORTED without
+       ``ABORT_NO_MATCH``, and the jobs before and after it decode exactly.
    * - ``acq_abort_flush``
      - Aborts in every cycle of half 2 and around the end of half 3 of a job
        whose lanes hold two full windows and a last window of one to three
@@ -315,6 +345,11 @@ Abort and reset
    * - ``reset_clears_state``
      - Reset with a full ring and half an output packet sent, every register
        at its reset value, a reserved tag accepted again
+   * - ``reset_at_take``
+     - ``rst_n`` asserted in a cycle swept from two before the tail beat of a
+       job loaded behind a decoding one to eight after the decision ahead.
+       The first access after the internal reset release is served in its
+       first cycle, and a new stream of three jobs decodes exactly.
    * - ``reset_first_beat``
      - A beat waiting through reset is taken in the first cycle after the
        internal reset ends
