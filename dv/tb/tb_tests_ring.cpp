@@ -19,6 +19,10 @@ constexpr long kAfterEvent = 40;
 // Cycles from the tail beat of the next job to the decision of the job ahead
 constexpr long kLead = 24;
 
+// Access cycle of a transfer posted as rst_n rises, served in the first cycle after the
+// internal reset release
+constexpr uint64_t kFirstAccess = 3;
+
 void run_to_access(Env& env, uint64_t cycle, const std::string& what) {
   if (!env.apb_idle()) throw TestFailure("APB busy ahead of the " + what);
   if (env.cycle() + kApbLatency > cycle) {
@@ -623,11 +627,11 @@ HTD_TEST(reset_at_take, 1500000) {
     });
     env.run_until([&] { return done; }, 20, "the first access after reset");
     const uint32_t expected = address == REG_ID ? kIdValue : 0;
-    if (first.cycle != release + 3 || first.error || first.data != expected) {
+    if (first.cycle != release + kFirstAccess || first.error || first.data != expected) {
       env.error("reset " + std::to_string(offset) + " cycles after the tail beat: read of " +
                 hex(address) + " in cycle " + std::to_string(long(first.cycle - release)) +
                 " after release returned " + hex(first.data) + (first.error ? " with pslverr" : "") +
-                ", expected " + hex(expected) + " in cycle 3");
+                ", expected " + hex(expected) + " in cycle " + std::to_string(kFirstAccess));
     }
 
     env.set_poll_mode(Env::PollMode::Level);
