@@ -16,7 +16,7 @@ SEED = "20261220"
 
 # unit: (files, kind, count, test)
 UNITS = {
-    "regs": (["rtl/htd_regs.sv"], "control", 4, "unit:regs"),
+    "regs": (["rtl/htd_regs.sv", "rtl/htd_job_ring.sv"], "control", 4, "unit:regs"),
     "loader_control": (["rtl/htd_llr_place.sv"], "control", 4, "unit:loader"),
     "iter_ctrl": (["rtl/htd_iter_ctrl.sv"], "control", 4, "top:smoke"),
     "output": (["rtl/htd_output.sv"], "control", 3, "unit:ext_output"),
