@@ -55,7 +55,7 @@ UNIT_RUNS := \
   siso@CONFIGS=16_32_6 siso@CONFIGS=4_16_6 siso@CONFIGS=8_64_8 siso@CONFIGS=16_32_5 \
   crc@CONFIGS=s16_w16,s16_w32,s16_w64 crc@CONFIGS=s4_w16,s4_w32,s4_w64 \
   agu_perm@LANE_COUNTS=16 agu_perm@LANE_COUNTS=8,4 \
-  ext_output@SISO_COUNTS=16,8,4 loader@NUM_SISO=16 loader@NUM_SISO=4 regs@NUM_SISO=16
+  ext_output@SISO_COUNTS=16,8,4 loader@NUM_SISO=16 loader@NUM_SISO=4 regs@NUM_SISO=16 regs@NUM_SISO=4
 UNIT_TARGETS := $(addprefix unit/,$(UNIT_RUNS))
 comma := ,
 
