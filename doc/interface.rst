@@ -134,7 +134,8 @@ submission order with one of these statuses:
      - 3
      - Aborted by firmware before its last-half decision, no output
 
-A job's completion enters the FIFO in the cycle after the job finishes. It
+A job's completion enters the FIFO in the cycle after the job finishes, and
+its slot is free for a push from the cycle after the entry. It
 enters later when an older completion has not entered yet or the FIFO holds 16
 completions, and then in the first cycle that follows the entry of every older
 completion and starts with fewer than 16 in the FIFO. One completion enters per
@@ -283,7 +284,8 @@ older jobs. What the abort does depends on the state of that job:
 
 - A queued job completes ABORTED in order, and its tag is reserved (see Where
   requests meet).
-- A loading job has the rest of its packet dropped and completes ABORTED.
+- A loading job has the rest of its packet dropped without setting
+  ``STATUS.UNKNOWN_PACKET`` and completes ABORTED.
 - A loaded job completes ABORTED without decoding, and its side is freed.
 - A decoding job stops issuing reads, its in-flight data are discarded, and it
   completes ABORTED with the halves completed so far. The next job starts

@@ -25,9 +25,10 @@ Units
      - Job
    * - ``htd_turbo_decoder``
      - Top level, reset synchronizer, unit wiring, checker binds
-   * - ``htd_regs``
-     - APB4 slave, register file, 16-slot job ring with validation, completion
-       FIFO, abort resolution, interrupt, statistics
+   * - ``htd_regs``, ``htd_job_ring``
+     - APB4 slave, register file, completion FIFO, interrupt, statistics, and
+       the 16-slot job ring with validation, stored job geometry, abort
+       resolution and registered read ports
    * - ``htd_llr_loader``
      - AXI4-Stream input, placement by tag, framing checks, realignment into
        lane rows, ping-pong channel buffer, tail registers, channel read port
@@ -640,7 +641,10 @@ Job and half configuration
    ``regs_slot_abort`` by the controller's own slot flops, and an abort is seen
    in the cycle after its write. The CRC unit prepares the next job's constants
    in the background and shows ``crc_ctrl_ready`` when they are done, and the
-   next job starts only then, so a job switch costs no more than a half switch.
+   next job starts only then. A job switch then costs no more than a half
+   switch, as long as a hard-decision buffer is free. A job also waits for its
+   buffer while an older job's output or CRC second pass still holds both, and
+   gaps of up to 140 cycles were seen in ``p_change_back_to_back``.
    The AGU sets up its QPP constants in ``LANE_WIDTH + 4`` cycles after
    ``ctrl_job_start`` and shows ``agu_ctrl_ready``. This ends long before half
    0 does, so the controller never waits for it, and its checker asserts it at

@@ -805,7 +805,7 @@ halves divided by two, rounded up.
    * - ``cp_abort_decoding``
      - ``ctrl_dp_flush``
    * - ``cp_ring_full``
-     - ``regs_q_tail`` is 16 slots ahead of ``regs_q_head``
+     - the job ring's tail pointer is 16 slots ahead of its head pointer
    * - ``cp_completion_fifo_full``
      - A ``LEVEL`` read shows 16 completions
    * - ``cp_output_backpressure``

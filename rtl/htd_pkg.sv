@@ -165,7 +165,6 @@ package htd_pkg;
     hd_buf_t  hd_buf;
   } job_cfg_t;
 
-  // PER-HALF CONFIGURATION
   // Geometry of a job, computed once at push
   typedef struct packed {
     log2p_t   log2p;
@@ -186,6 +185,7 @@ package htd_pkg;
     blk_len_t seg_len;
   } load_entry_t;
 
+  // PER-HALF CONFIGURATION
   typedef struct packed {
     half_count_t half;           // 0-based half index in the job
     logic        interleaved;    // code 2 in QPP order
