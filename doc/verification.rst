@@ -889,7 +889,7 @@ Results
 -------
 
 The figures below were measured by ``make -C dv/coverage coverage`` in the
-default build (S=16, W=32, LLR_WIDTH=6) over the 78 tests of
+default build (S=16, W=32, LLR_WIDTH=6) over the 83 tests of
 ``dv/tb/tests.txt``. Files not listed are at 100 % line and branch coverage.
 
 .. list-table::
@@ -899,8 +899,8 @@ default build (S=16, W=32, LLR_WIDTH=6) over the 78 tests of
      - Line
      - Branch
    * - ``htd_iter_ctrl.sv``
-     - 22/22 (100 %)
-     - 39/40 (97.5 %)
+     - 23/23 (100 %)
+     - 41/42 (97.6 %)
    * - ``htd_siso.sv``
      - 15/16 (93.8 %)
      - 35/36 (97.2 %)
@@ -908,14 +908,14 @@ default build (S=16, W=32, LLR_WIDTH=6) over the 78 tests of
      - 16/17 (94.1 %)
      - 13/14 (92.9 %)
    * - Total
-     - 450/452 (99.6 %)
-     - 591/594 (99.5 %)
+     - 459/461 (99.6 %)
+     - 605/608 (99.5 %)
 
 Three line points are excluded, the ``default`` arms of the state machines in
 ``htd_crc_second_pass``, ``htd_iter_ctrl`` and ``htd_output``. Every one of
 the 35 cover points was hit. The least hit were ``cp_iterations_7`` (12),
-``cp_acq_flush`` (18), ``cp_iterations_8`` (23) and
-``cp_status_input_error`` (24).
+``cp_iterations_5`` (31), ``cp_second_pass_queued`` (31) and
+``cp_acq_flush`` (34).
 
 Each uncovered point is a path that the current timing never takes, or an arm
 that the tool does not count.
@@ -926,7 +926,7 @@ that the tool does not count.
    * - Location
      - Condition not reached
      - Reason
-   * - ``htd_iter_ctrl.sv`` 232
+   * - ``htd_iter_ctrl.sv`` 236
      - ``ext_ctrl_half_done`` while the CRC result of a natural half is still
        pending
      - Not reached in any test. The CRC result never came later than the
