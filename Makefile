@@ -139,11 +139,11 @@ pnr:
 	$(PNR_FLOW) $(PNR_STEP)
 ifeq ($(PNR_STEP),finish)
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=htd_pnr_signoff
-	python3 syn/pnr_report.py $(CURDIR)/build/syn $(PNR_CONFIG) $(PNR_NAME)
+	python3 syn/report.py blocks $(CURDIR)/build/syn $(PNR_CONFIG) $(PNR_NAME)
 endif
 
 pnr-report:
-	python3 syn/pnr_report.py $(CURDIR)/build/syn $(PNR_CONFIG) $(PNR_BLOCKS)
+	python3 syn/report.py blocks $(CURDIR)/build/syn $(PNR_CONFIG) $(PNR_BLOCKS)
 
 # Timing of every connection between two laid-out blocks, from the port times of each final
 # layout. PNR_WORK is the layout tree to read, and is never written. The layouts to read are

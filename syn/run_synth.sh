@@ -19,4 +19,4 @@ rm -f "$root/build/syn/reports/asap7/htd_turbo_decoder/$variant/htd_sta_wc.rpt"
 "${flow[@]}" synth
 "${flow[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=htd_sta
 
-python3 "$root/syn/report.py" "$root/build/syn" "$variant"
+python3 "$root/syn/report.py" synth "$root/build/syn" "$variant"
