@@ -145,16 +145,31 @@ endif
 pnr-report:
 	python3 syn/report.py blocks $(CURDIR)/build/syn $(PNR_CONFIG) $(PNR_BLOCKS)
 
-# Timing of every connection between two laid-out blocks, from the port times of each final
-# layout. PNR_WORK is the layout tree to read, and is never written. The layouts to read are
-# named from the parameters of each block instance in the RTL, and a missing layout or port
-# report fails the check.
+# Timing of the S=4 top from the final layouts of its blocks. Yosys writes the top as a structural
+# netlist with every laid-out block as an instance, and OpenSTA links it to the final netlist and
+# parasitics of each block and times it at both corners, with the clock propagated through the
+# tree of each block and ideal wires between blocks. PNR_WORK is the layout tree to read, and is
+# never written. INTERFACE_SDC constrains the ports of the top.
 PNR_WORK ?= $(CURDIR)/build/syn
 INTERFACE_WORK := $(BUILD)/pnr_interfaces
+INTERFACE_SDC ?= $(CURDIR)/syn/constraint.sdc
+INTERFACE_NETLIST := $(INTERFACE_WORK)/htd_turbo_decoder.v
+flow_variable = $(shell $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk print-$(1) | sed -n 's/^$(1): //p')
 
 pnr-interfaces:
 	rm -rf $(INTERFACE_WORK)
-	python3 syn/pnr_interfaces.py $(PNR_WORK) $(INTERFACE_WORK) $(PNR_CONFIG)
+	mkdir -p $(INTERFACE_WORK)
+	HTD_MACRO_LIBS="$(call flow_variable,ADDITIONAL_LIBS)" HTD_TOP_NETLIST=$(INTERFACE_NETLIST) \
+	  HTD_DEFINES="-DHTD_NUM_SISO=$(PNR_NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) \
+	  -DHTD_LLR_WIDTH=$(LLR_WIDTH) -DHTD_ASAP7_MACROS" \
+	  yosys -q -l $(INTERFACE_WORK)/yosys.log -c syn/top_netlist.tcl
+	WC_LIB_FILES="$(call flow_variable,WC_LIB_FILES)" BC_LIB_FILES="$(call flow_variable,BC_LIB_FILES)" \
+	  PNR_WORK=$(PNR_WORK) PNR_CONFIG=$(PNR_CONFIG) PNR_BLOCKS="$(PNR_BLOCKS)" \
+	  HTD_TOP_NETLIST=$(INTERFACE_NETLIST) HTD_SDC=$(INTERFACE_SDC) INTERFACE_WORK=$(INTERFACE_WORK) \
+	  sta -no_init -exit syn/top_sta.tcl > $(INTERFACE_WORK)/sta.log || \
+	  { tail -n 20 $(INTERFACE_WORK)/sta.log; false; }
+	python3 syn/report.py assembled $(INTERFACE_WORK)/htd_pnr_interfaces.rpt
 
 # GATE-LEVEL SIMULATION
 # Outside CI, on the netlist that make synth wrote for the same build.
