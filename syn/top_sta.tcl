@@ -52,7 +52,7 @@ foreach layout $layouts {
   set in [open [layout_file $layout 6_final.v]]
   set netlist [read $in]
   close $in
-  if {[regsub -all -line {^module \S+} $netlist "module $layout" netlist] != 1} {
+  if {[regsub -all -line {^module [^\s(]+} $netlist "module $layout" netlist] != 1} {
     puts stderr "error: $layout: the final netlist does not hold exactly one module"
     exit 1
   }
