@@ -14,8 +14,12 @@ proc checked {command} {
   set code [catch {uplevel 1 $command} result]
   set text [sta::redirect_string_end]
   puts -nonewline $text
-  if {$code != 0 || $result eq "0" || [regexp -line {^(Warning|Error)} $text]} {
-    puts stderr "error: [uplevel 1 [list subst $command]] failed\n$text$result"
+  if {$code != 0} {
+    puts stderr "error: $result"
+    exit 1
+  }
+  if {$result eq "0" || [regexp -line {^(Warning|Error)} $text]} {
+    puts stderr "error: [uplevel 1 [list subst $command]] failed"
     exit 1
   }
 }
