@@ -28,13 +28,11 @@ export VERILOG_DEFINES = -DHTD_NUM_SISO=$(NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LE
 export SDC_FILE = $(HTD_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
-# Units past about 40,000 cells are laid out without the instances below, which are laid out on
-# their own, and one layout stands for all instances with the same parameters. A black box takes
-# the ports of one parameter set, which serves the lanes of the SISO array. The RAMs of
-# htd_ext_mem come in two sizes, so they are cut after elaboration instead.
+# Units past about 40,000 cells are laid out without the instances below, which are cut after
+# elaboration and laid out on their own. One layout stands for all instances with the same
+# parameters (the lanes of the SISO array, and each RAM size of htd_ext_mem).
 ifeq ($(BLOCK),htd_siso_array)
 HTD_CUT_MODULES = htd_siso
-export SYNTH_BLACKBOXES = $(HTD_CUT_MODULES)
 endif
 ifeq ($(BLOCK),htd_ext_mem)
 HTD_CUT_MODULES = htd_ram_1r1w

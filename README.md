@@ -115,14 +115,14 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Half period, K=6144, from one half start to the next, within and across jobs | at most 232 cycles (192 plus 40 of overhead) | 231 cycles (gap of 39 cycles after the 192 issue cycles) | `make test-long`, also `make test` on 12 blocks | 12 blocks only |
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` | no |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` | `make test` only |
-| Full top-level list (78 tests) at the default build | pass | 78 of 78 | `make test` | yes |
+| Full top-level list (83 tests) at the default build | pass | 83 of 83 | `make test` | yes |
 | Top-level list at the eight further builds below | pass | On this RTL, 78 of 78 at (16, 16, 7), (8, 32, 6), (16, 64, 5), (4, 32, 8), (16, 32, 8), (4, 16, 5) and (8, 64, 8) with the list as it stood before its packet-cut function and the two tests pinned to the cycle, and 77 of 78 at (4, 64, 6), where `reg_fifo_full_decoded` waited 64 cycles for the entry of a two-half job whose CRC second pass had not ended. With that wait corrected, the current list passes 78 of 78 at (4, 64, 6), (4, 32, 8) and (4, 16, 5) | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` | no, a subset in `make test-params` |
 | Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 438,087 to 547,493 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary | no |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default) | `make perf` | no |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` | no |
-| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (450/452), 99.5% branches (591/594), 35 of 35 cover points, over the 78 tests | `make coverage` | yes |
+| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (459/461), 99.5% branches (605/608), 35 of 35 cover points, over the 83 tests | `make coverage` | yes |
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32). The eqy proofs of M26 and M32 hold for this RTL, and that of M28 ran on earlier RTL (`dv/mutants/equivalent.txt`) | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
-| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 665,814 cells, 71,285 flops, 191 macros, worst setup slack +164.2 ps, 3.9 GiB peak memory | `make synth` | no |
+| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,331 cells, 71,763 flops, 191 macros, worst setup slack +153.0 ps, 3.9 GiB peak memory | `make synth` | no |
 | Synthesis at S=4, same | 2604 ps | 278,610 cells, 33,418 flops, 37 macros, worst setup slack +152.0 ps | `make synth NUM_SISO=4` | no |
 | Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 10 of 13 blocks met on the RTL and constraints of this release. `htd_llr_loader` missed setup at WC by 33.9 ps after global routing in its second attempt, the shared part of `htd_siso_array` was stopped in detailed routing, and the 24 x 128 RAM met only on the earlier constraints (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
 | Connections between laid-out blocks | no negative setup or hold margin | worst setup margin -145.4 ps, on the 1,248 job ring connections from `htd_regs` into `htd_iter_ctrl`, all below zero. Of the 2,848 connections checked, the others have at least +235.4 ps of setup and +32.0 ps of hold margin, but 197 of them into the extrinsic RAMs were timed at a slew their driver does not give. The 7,228 connections of the blocks without a final layout are not checked | `make pnr-interfaces` (earlier check, `doc/implementation.rst`) | no |
