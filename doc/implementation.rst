@@ -165,8 +165,12 @@ Constraints
 ~~~~~~~~~~~
 
 The logic outside a block may use 40% of the period before every input and
-after every output. The job ring inputs get 10%, because ``htd_regs`` drives
-them from flops.
+after every output. The one exception is the placement events that
+``htd_llr_loader`` decides from the job ring's flags in the same cycle
+(``loader_regs_finish*``, ``_reserve*``, ``_free*`` and
+``_unknown_packet``). That chain runs from flops of ``htd_regs`` through the
+loader and back, so these inputs of ``htd_regs`` arrive at 60% of the period,
+when the loader's 40% output budget lets them leave.
 
 Every data input of a unit is driven by a flop of another unit on the same
 clock tree. Its minimum delay is therefore 55.12 ps, the sum of two lower
@@ -184,8 +188,8 @@ The two-port synchronizer that the top instantiates, laid out for this
 release, reaches its first flop at 22.78 ps. With it the sum of the two bounds
 is 55.00 ps, 0.12 ps under the constraint. The other blocks that drive units
 reach theirs at 53.95 ps (``htd_iter_ctrl``) or later. ``make pnr-interfaces``
-checks the hold of every connection between blocks against the real arrivals
-instead (see Assembled timing).
+times hold between blocks with the real clock arrivals instead (see Assembled
+timing).
 
 The decoder's own inputs (APB, LLR stream and ``hard_tready``) are driven from
 outside the IP and keep a zero minimum delay, and so do the outputs. The
@@ -399,25 +403,81 @@ Notes on blocks
 Assembled timing
 ----------------
 
-``make pnr-interfaces`` times the assembled S=4 layout in OpenSTA, and its
-results are listed in the table below.
+The blocks meet their port budgets one by one, but the budgets alone do not
+make a path between two blocks fit one period, so ``make pnr-interfaces``
+times the S=4 top assembled from the final layouts in OpenSTA. It runs in
+three steps:
 
-These are the results of the earlier interface check on the layouts of the
-previous RTL. Of 10,756 connections between blocks, 2,848 were timed for
-setup and hold, 143 came from constant outputs and 537 went to unused inputs.
-The 7,228 others lead to or from ``htd_llr_loader``, the shared part of
-``htd_siso_array`` (which every lane connects to) or the 24 x 128 RAM, which
-have no final layout, and were not timed. All 1,248 job ring connections from
-``htd_regs`` into ``htd_iter_ctrl`` missed setup, by 52.6 ps to 145.4 ps,
-because the ring outputs of ``htd_regs`` arrive up to 406.4 ps after the edge
-at WC while ``htd_iter_ctrl`` was timed with 10% of the period (260.4 ps) on
-those inputs. 197 connections from ``htd_ext_mem`` into the extrinsic RAMs
-(194 at BC, 3 at WC) were timed at a slew that their driver does not give, so
-their hold margins are optimistic. The RAM's ``write_addr[8]``, for example,
-was timed at a BC slew of 61 ps where its driver gives 21.4 ps. Every other
-connection met setup with at least 235.4 ps (the extrinsic RAM read data into
-``htd_ext_mem``) and hold with at least 32.0 ps (the in-service flag of
-``htd_reset_sync`` into ``htd_regs``).
+#. Yosys elaborates the top of the S=4 build (``rtl/htd.f``, ``syn/macros.f``
+   and ``HTD_ASAP7_MACROS``) and writes a structural netlist in which every
+   laid-out block is an instance (``syn/top_netlist.tcl``).
+   ``htd_siso_array`` and ``htd_ext_mem`` become a level of their own that
+   holds the cut layout (``u_shared``) and the lanes or RAMs, wired through
+   the cut ports. The cut is made by ``syn/cut_blocks.tcl``, the script the
+   flow runs, so the assembly and the layouts share one naming rule.
+#. OpenSTA links that netlist with the final netlist (``6_final.v``) of every
+   block and reads each instance's parasitics (``6_final.spef``) with
+   ``read_spef -path``, so each of the four lanes and each RAM instance
+   carries its own copy (``syn/top_sta.tcl``). It reads the cell and macro
+   Liberty files of both corners with ``define_corners``, constrains the top's
+   ports with ``syn/constraint.sdc``, propagates ``clk`` from the top port
+   through each block's own clock tree, and takes the wires between blocks as
+   ideal.
+#. ``syn/report.py assembled`` reads the report of worst setup, hold,
+   recovery and removal slack at WC and BC and of ``check_setup``.
+
+The netlists are read from copies whose module is named after the layout,
+because both RAM layouts name their module ``htd_ram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Layout
+   * - ``u_reset_sync``
+     - ``htd_reset_sync_NUM_PORTS_2``
+   * - ``u_regs``, ``u_llr_loader``, ``u_iter_ctrl``, ``u_qpp_agu``,
+       ``u_perm_net``, ``u_crc``, ``u_output``
+     - the unit's own name
+   * - ``u_siso_array/u_shared`` and ``g_lane[0..3]``
+     - ``htd_siso_array`` and ``htd_siso``
+   * - ``u_ext_mem/u_shared``
+     - ``htd_ext_mem``
+   * - ``u_ext_mem`` extrinsic RAMs (two)
+     - ``htd_ram_1r1w_DEPTH_768_WIDTH_60``
+   * - ``u_ext_mem`` hard-decision RAMs (four)
+     - ``htd_ram_1r1w_DEPTH_24_WIDTH_128``
+
+The target fails on a layout without its netlist or parasitics, an instance
+that no netlist defines or a pin that its layout does not have, a warning
+while a netlist is linked or parasitics are read, any problem that
+``check_setup`` reports (an unconstrained endpoint among them), a negative
+slack or a check without a path at either corner, and a report that is
+missing or cut short. A pass is the reader's ``result met`` line, printed
+only after it has read a clean ``check_setup`` and all eight slacks.
+
+Each failure was shown on a top reduced to the four blocks laid out on this
+machine (``htd_reset_sync_NUM_PORTS_2``, ``htd_qpp_agu``, ``htd_output`` and
+the 768 x 60 RAM), outside the repository. The reduced top met, and it failed
+as listed with a block missing, a parasitics file removed, an instance left
+unlinked, an extra pin, a 500 ps clock (-507.3 ps of setup at WC) and the
+output delays removed (151 unconstrained endpoints). In it the Yosys netlist
+of the full top took 117 MB and 8 s, and OpenSTA 348 MB and 18 s.
+
+The full top has not been timed on this RTL, because its thirteen layouts do
+not exist in one tree (see Results above), so its peak memory is not known.
+
+The check that this target replaced timed each connection between blocks
+from the port times of each layout. On the layouts of the RTL before the job
+ring read ports, it found all 1,248 job ring connections from ``htd_regs``
+into ``htd_iter_ctrl`` short of setup by 52.6 ps to 145.4 ps, because the
+ring outputs arrived up to 406.4 ps after the edge at WC while
+``htd_iter_ctrl`` was laid out with 10% of the period (260.4 ps) on those
+inputs. The ring now leaves ``htd_regs`` through registered read ports, and
+every unit input has the common 40% budget. The other connections of the
+2,848 that it timed met setup with at least 235.4 ps and hold with at least
+32.0 ps, but 197 connections into the extrinsic RAMs were timed at a slew
+that their driver does not give.
 
 Gate-level checks
 -----------------
