@@ -25,17 +25,18 @@ top.
      - Macros
      - Worst setup slack (ps)
    * - S=16
-     - 665,814
-     - 71,285
+     - 669,331
+     - 71,763
      - 191
-     - +164.2
+     - +153.0
    * - S=4
-     - 278,610
-     - 33,418
+     - 279,490
+     - 33,912
      - 37
-     - +152.0
+     - +125.4
 
-Synthesis of the S=16 build peaked at 3.9 GiB of memory.
+Synthesis of the S=16 build peaked at 3.9 GiB of memory and took 60 minutes
+on a machine shared with other runs.
 
 Cells, flops and macros per unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -45,7 +46,7 @@ carry no unit name, because the design is flattened. Cells come from
 synthesis of each unit as a block (``make pnr BLOCK=<unit> PNR_STEP=synth``,
 with ``PNR_NUM_SISO=16`` for the default build), where no logic is optimized
 across unit boundaries. They add up to more than the flattened design
-(897,833 against 665,814 at S=16, 332,993 against 278,610 at S=4).
+(901,355 against 669,331 at S=16, 336,748 against 279,490 at S=4).
 
 Note the following when reading the table:
 
@@ -83,18 +84,18 @@ Note the following when reading the table:
      - 12,932
      - 12
    * - ``htd_iter_ctrl``
-     - 3,883
-     - 193
+     - 1,577
+     - 281
      - 0
-     - 3,869
-     - 193
+     - 1,490
+     - 282
      - 0
    * - ``htd_llr_loader``
-     - 81,478
-     - 7,786
+     - 80,836
+     - 7,864
      - 96
-     - 28,713
-     - 2,892
+     - 28,312
+     - 2,970
      - 8
    * - ``htd_output``
      - 6,784
@@ -118,11 +119,11 @@ Note the following when reading the table:
      - 281
      - 0
    * - ``htd_regs``
-     - 12,835
-     - 2,343
+     - 19,305
+     - 2,655
      - 0
-     - 12,843
-     - 2,343
+     - 19,378
+     - 2,670
      - 0
    * - ``htd_reset_sync``
      - 8

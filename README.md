@@ -123,7 +123,7 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (459/461), 99.5% branches (605/608), 35 of 35 cover points, over the 83 tests | `make coverage` | yes |
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32). The eqy proofs of M26 and M32 hold for this RTL, and that of M28 ran on earlier RTL (`dv/mutants/equivalent.txt`) | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,331 cells, 71,763 flops, 191 macros, worst setup slack +153.0 ps, 3.9 GiB peak memory | `make synth` | no |
-| Synthesis at S=4, same | 2604 ps | 278,610 cells, 33,418 flops, 37 macros, worst setup slack +152.0 ps | `make synth NUM_SISO=4` | no |
+| Synthesis at S=4, same | 2604 ps | 279,490 cells, 33,912 flops, 37 macros, worst setup slack +125.4 ps | `make synth NUM_SISO=4` | no |
 | Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 10 of 13 blocks met on the RTL and constraints of this release. `htd_llr_loader` missed setup at WC by 33.9 ps after global routing in its second attempt, the shared part of `htd_siso_array` was stopped in detailed routing, and the 24 x 128 RAM met only on the earlier constraints (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
 | Connections between laid-out blocks | no negative setup or hold margin | worst setup margin -145.4 ps, on the 1,248 job ring connections from `htd_regs` into `htd_iter_ctrl`, all below zero. Of the 2,848 connections checked, the others have at least +235.4 ps of setup and +32.0 ps of hold margin, but 197 of them into the extrinsic RAMs were timed at a slew their driver does not give. The 7,228 connections of the blocks without a final layout are not checked | `make pnr-interfaces` (earlier check, `doc/implementation.rst`) | no |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
