@@ -22,36 +22,57 @@ Units
    :header-rows: 1
 
    * - Module
+     - Submodules
      - Job
    * - ``htd_turbo_decoder``
-     - Top level, reset synchronizer, unit wiring, checker binds
-   * - ``htd_regs``, ``htd_job_ring``
+     - ``htd_reset_sync``
+     - Top level, reset synchronizer with the port in-service flags, unit
+       wiring
+   * - ``htd_regs``
+     - ``htd_job_ring``, ``htd_fifo``
      - APB4 slave, register file, completion FIFO, interrupt, statistics, and
-       the 16-slot job ring with validation, stored job geometry, abort
-       resolution and registered read ports
+       the 16-slot job ring with push validation, stored job geometry, abort
+       resolution, retire, tag reservations and registered read ports
    * - ``htd_llr_loader``
-     - AXI4-Stream input, placement by tag, framing checks, realignment into
-       lane rows, ping-pong channel buffer, tail registers, channel read port
+     - ``htd_fifo``, ``htd_llr_place``, ``htd_llr_walker``, ``htd_llr_rows``,
+       ``htd_chan_buf``
+     - AXI4-Stream input, placement by tag, framing checks, side ownership and
+       job hand-over, realignment into lane rows, ping-pong channel buffer,
+       tail registers, channel read port
    * - ``htd_iter_ctrl``
+     -
      - Job hand-over, job setup, half-iteration sequencing, early stop, abort
        during decode, hard-decision buffer allocation
    * - ``htd_qpp_agu``
+     -
      - Row and per-lane bank for every radix-4 step, natural or QPP order
    * - ``htd_perm_net``
+     - ``htd_xbar``
      - Read crossbars (even, odd), write-back routing store, write crossbars
-   * - ``htd_siso_array``, ``htd_siso``
-     - ``S`` radix-4 SISOs, boundary metric store, tail metric unit
+   * - ``htd_siso_array``
+     - ``htd_siso_seq``, ``htd_siso`` (with ``htd_siso_acs`` and
+       ``htd_siso_llr``), ``htd_nii_store``, ``htd_tail_metric``
+     - ``S`` radix-4 SISOs with their common sequencer, boundary metric store,
+       tail metric unit
    * - ``htd_ext_mem``
+     -
      - Extrinsic RAMs, hard-decision buffers with job records, agreement
        check
    * - ``htd_crc``
+     - ``htd_crc_setup``, ``htd_crc_lane``, ``htd_crc_second_pass``,
+       ``htd_crc_gf_mul``, ``htd_crc_mul_x``
      - Segment CRCs, combination, early-stop check, second pass
    * - ``htd_output``
+     - ``htd_fifo``
      - AXI4-Stream output, completion of decoded jobs
 
-Shared modules: ``htd_pkg``, ``htd_reset_sync``, ``htd_ram_1rw``,
-``htd_ram_1r1w``, ``htd_fifo``. Assertions sit in ``*_checker`` modules under
-``rtl/checkers`` and are bound to the units by ``htd_binds``.
+Shared packages are ``htd_pkg``, ``htd_regs_pkg``, ``htd_siso_pkg`` and
+``htd_ram_tile_pkg``. The RAMs sit behind the wrappers ``htd_ram_1rw`` and
+``htd_ram_1r1w``, which in the macro build (``HTD_ASAP7_MACROS``) place the
+larger arrays in ASAP7 macros through ``htd_ram_macro_1rw`` and
+``htd_ram_macro_1r1w``. Assertions sit in ``*_checker`` modules under
+``rtl/checkers`` and are bound to the units by the ``*_bind.sv`` files beside
+them, which ``rtl/htd_checkers.f`` lists.
 
 Build parameters
 ----------------
@@ -515,8 +536,9 @@ Unit interfaces
 
 All units share ``clk`` and the synchronized active-low reset ``rst_n``. Names
 follow ``source_destination_meaning``. ``ctrl_*`` broadcasts come from
-``htd_iter_ctrl``, ``agu_issue`` from ``htd_qpp_agu`` and ``siso_out`` from
-``htd_siso_array``. Struct types are in ``htd_pkg``.
+``htd_iter_ctrl``, ``regs_*`` from the job ring in ``htd_regs``,
+``agu_issue`` from ``htd_qpp_agu`` and ``siso_out`` from ``htd_siso_array``.
+Struct types are in ``htd_pkg``.
 
 Job ring (``htd_job_ring`` in ``htd_regs``)
    Every pushed descriptor takes a slot of a 16-slot ring and keeps it until its
@@ -530,14 +552,14 @@ Job ring (``htd_job_ring`` in ``htd_regs``)
    Units finish a slot with ``*_regs_finish_valid`` and ``*_regs_finish``
    (``finish_t``), and several units may finish different slots in one cycle.
    A rejected descriptor is finished at push. ``htd_iter_ctrl`` marks a slot
-   decided with ``ctrl_regs_decide_valid`` and ``ctrl_regs_decide_slot``, which
-   are driven in the cycle of the decision from the controller's flops and the
-   slot's abort flag. An abort marks the oldest live slot with the tag that is
-   not done, decided or already abort-marked. A decision or a finish in the
-   cycle of the abort write excludes its slot as well, so the abort then looks
-   for another job. A slot is therefore never both abort-marked and decided,
-   and an abort-marked slot is always finished ABORTED. The checkers assert
-   both.
+   decided with ``ctrl_regs_decide_valid`` and ``ctrl_regs_decide_slot``. They
+   are driven in the cycle of the decision, from the controller's flops, the
+   half results of the extrinsic memory and the CRC unit, and the slot's abort
+   flag. An abort marks the oldest live slot with the tag that is not done,
+   decided or already abort-marked. A decision or a finish in the cycle of the
+   abort write excludes its slot as well, so the abort then looks for another
+   job. A slot is therefore never both abort-marked and decided, and an
+   abort-marked slot is always finished ABORTED. The checkers assert both.
 
 Ring read ports
    The loader and the controller name a slot from one of their flops, and the
@@ -571,37 +593,33 @@ Ring read ports
         - out
         - Descriptor and geometry of the slot named in the previous cycle
 
-   A loader port takes the push data when a push writes its slot in the same
-   cycle. It then holds what a plain read would return one cycle later, and a
-   job pushed in cycle P can be read from P+1. The loader's expected pointer moves
-   by at most one slot per cycle. In the cycle after a move the loader uses
-   ``regs_loader_next``, and otherwise ``regs_loader_cur``, which in both cases
-   is the entry of its current expected slot. The controller port has no
-   bypass, because a push never writes a live slot.
+   The loader names the slot of its expected job, the oldest job still waiting
+   for input. A loader port takes the push data when a push writes its slot in
+   the same cycle. It then holds what a plain read would return one cycle
+   later, and a job pushed in cycle P can be read from P+1. The expected
+   pointer moves by at most one slot per cycle. In the cycle after a move the
+   loader uses ``regs_loader_next``, and otherwise ``regs_loader_cur``, which
+   in both cases is the entry of its current expected slot. The tag for the
+   tag check and the reservation, ``log2p`` and ``seg_len`` all come from
+   these registers. A packet for a later job is recognised from
+   ``regs_slot_tag[16]`` with ``regs_slot_done``, ``regs_slot_abort`` and
+   ``regs_q_tail``. The controller port has no bypass, because a push never
+   writes a live slot.
 
 Loader to controller
    ``loader_ctrl_job_valid``, ``loader_ctrl_job_slot``, ``loader_ctrl_job_side``
    and ``ctrl_loader_job_ready`` hand over loaded jobs in order. The controller
    returns a side with ``ctrl_loader_release_valid`` and
-   ``ctrl_loader_release_side``. The three hand-over outputs are flops loaded
-   from the next state of the loader's side flops, and they reset to no job on
-   side 0. A side's slot is set when its load starts, so an offered job's slot
-   is already shown in the cycle before, unless a take happened in that cycle.
-   The controller never takes in two cycles in a row, so the ring can register
-   ``regs_ctrl_next`` for ``loader_ctrl_job_slot`` a cycle ahead of the take.
+   ``ctrl_loader_release_side``. The valid and slot outputs are flops loaded
+   from the next state of the loader's side flops, and the side output is the
+   hand-over side flop itself, so the three change together and reset to no
+   job on side 0. A side's slot is set when its load starts, so an offered
+   job's slot is already shown in the cycle before, unless a take happened in
+   that cycle. The controller never takes in two cycles in a row, so the ring
+   can register ``regs_ctrl_next`` for ``loader_ctrl_job_slot`` a cycle ahead
+   of the take.
 
-   The loader reads the ring for the oldest job still waiting for input. It
-   drives ``loader_regs_read_slot`` from its pointer to that job, and the ring
-   registers the ``load_entry_t`` of that slot on ``regs_loader_cur`` and of the
-   next slot on ``regs_loader_next`` every cycle. A push into either slot is
-   written through to the register. The pointer moves by at most one slot per
-   cycle, so the loader takes ``regs_loader_next`` in the cycle after a move
-   and ``regs_loader_cur`` otherwise. The tag used for the tag check and the
-   reservation, ``log2p`` and ``seg_len`` all come from these registers. A
-   packet for a later job is recognised from ``regs_slot_tag[16]`` with
-   ``regs_slot_done``, ``regs_slot_abort`` and ``regs_q_tail``.
-
-   Every loader output is a flop except the following.
+   Every ``htd_llr_loader`` output leaves a flop except the following.
 
    .. list-table::
       :header-rows: 1
@@ -609,8 +627,9 @@ Loader to controller
       * - Output
         - Reason
       * - ``llr_tready``
-        - The input FIFO's ready flop gated by ``reset_loader_in_service``.
-          A register would delay the first ready after reset by a cycle.
+        - Decoded from the input FIFO's count flops and gated by the
+          ``reset_loader_in_service`` flop. A register would delay the first
+          ready after reset by a cycle.
       * - ``loader_regs_finish*``, ``loader_regs_reserve*``,
           ``loader_regs_free*``, ``loader_regs_unknown_packet``
         - Decided from the ring flags and the head beat of the same cycle.
@@ -618,9 +637,12 @@ Loader to controller
           completions, of tag reservations and of UNKNOWN_PACKET, and an abort
           written in the cycle of an input error must meet it there.
 
-   The events cross two units in one cycle, so ``syn/constraint.sdc`` gives the
-   ring's ``loader_regs_*`` inputs their own budget. They arrive at 60% of the
-   period, which leaves the ring 40% for its logic behind them.
+   These events cross two units in one cycle, so ``syn/constraint.sdc`` gives
+   them their own input budget at ``htd_regs``. They arrive at 60% of the
+   period, the end of the loader's 40% output budget, and the ring has the
+   remaining 40% for its logic behind them. The other ring inputs, among them
+   ``loader_regs_read_slot`` and ``loader_regs_job_slot``, keep the common
+   input budget of 40%.
 
 Job and half configuration
    ``ctrl_job_cfg`` (``job_cfg_t``) holds the decoding job and changes only with
@@ -668,8 +690,7 @@ Read path
 Write path
    ``siso_out`` (``siso_out_t``) carries a step's outputs of every lane, with
    ``last`` on the half's final output. ``htd_perm_net`` looks up the step's
-   routing and drives ``perm_ext_wr`` (``ext_write_t``) at most three cycles
-   later. ``htd_ext_mem`` writes the extrinsic RAMs and the hard bits of the
+   routing and drives ``perm_ext_wr`` (``ext_write_t``) three cycles later. ``htd_ext_mem`` writes the extrinsic RAMs and the hard bits of the
    job's buffer. ``ext_ctrl_last_write`` is high in the cycle in which it
    performs the write marked ``last``, and ``ext_ctrl_half_done`` pulses with
    ``ext_ctrl_agree`` one cycle later. The controller uses
