@@ -11,7 +11,10 @@ completion per decoded job, in submission order.
 Ports
 -----
 
-Widths use ``LLR_WIDTH`` (``LW``, default 6) and ``TAG_WIDTH`` (8).
+Widths use ``LLR_WIDTH`` (``LW``, default 6) and ``TAG_WIDTH`` (8). The top
+level ``htd_turbo_decoder`` has no module parameters. ``LLR_WIDTH`` and the
+other build parameters are set by defines at build time (see "Build
+parameters" in the microarchitecture notes).
 
 .. list-table::
    :header-rows: 1
@@ -305,11 +308,11 @@ Reset
 ``apb_pready``, ``llr_tready``, ``hard_tvalid`` and ``irq`` are low, so no port
 accepts or offers a transfer. The internal reset is released on the second
 rising clock edge after ``rst_n`` rises, and an access in the first cycle after
-that is served normally. After reset the job slots, completion FIFO, sticky
-bits, reserved tags and statistics are empty or zero and the descriptor staging
-registers are zero. Jobs in flight are lost without a completion. A packet cut
-by the reset is dropped from its next beat on, because the beats that follow
-carry no ``sop``.
+that is served normally. After reset the job slots, the completion FIFO and the
+reserved tags are empty, and every register holds the value of the Reset column
+under Registers. Jobs in flight are lost without a completion. A packet cut by
+the reset is dropped from its next beat on, because the beats that follow carry
+no ``sop``.
 
 Registers
 ---------
@@ -329,90 +332,111 @@ return zero.
    * - Offset
      - Name
      - Access
+     - Reset
      - Fields
    * - 0x000
      - ``ID``
      - RO
      - ``0x48544443``
+     - Identifier
    * - 0x004
      - ``CONFIG``
      - RO
+     - Build constant, ``0x10062010`` in the default build
      - [4:0] NUM_SISO, [15:8] WINDOW_LEN, [19:16] LLR_WIDTH, [28:24] slots (16)
    * - 0x008
      - ``STATUS``
      - RW1C
+     - 0
      - [0] SLOT_FULL, [1] COMP_EMPTY, [2] UNKNOWN_PACKET, [3] ABORT_NO_MATCH
        (sticky), [8] COMP_AVAILABLE (read-only level, FIFO not empty)
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
+     - 0
      - Enables for the ``STATUS`` bits at the same positions
    * - 0x010
      - ``DESC_K``
      - RW
+     - 0
      - [12:0] K
    * - 0x014
      - ``DESC_F``
      - RW
+     - 0
      - [12:0] f1, [28:16] f2
    * - 0x018
      - ``DESC_CRC``
      - RW
+     - 0
      - [23:0] CRC polynomial without the ``x^24`` term
    * - 0x01C
      - ``DESC_PUSH``
      - WO
+     - None
      - [7:0] tag, [10:8] iterations minus one, [12] CRC stop enable,
        [13] agreement stop enable, [14] scaling off. The write pushes a
        descriptor built from this value and the staging registers.
    * - 0x020
      - ``LEVEL``
      - RO
+     - 0
      - [4:0] slots in use, [12:8] completions in the FIFO
    * - 0x024
      - ``COMPLETION``
      - RO
+     - Empty
      - The read pops the oldest completion: [7:0] tag, [9:8] status,
        [14:10] halves, [15] CRC pass, [17:16] stop reason
    * - 0x028
      - ``ABORT``
      - WO
+     - None
      - [7:0] tag
    * - 0x040
      - ``STAT_JOBS_OK``
      - RO
+     - 0
      - Completions with status OK
    * - 0x044
      - ``STAT_JOBS_REJECTED``
      - RO
+     - 0
      - Completions with status REJECTED
    * - 0x048
      - ``STAT_JOBS_ABORTED``
      - RO
+     - 0
      - Completions with status ABORTED
    * - 0x04C
      - ``STAT_JOBS_INPUT_ERROR``
      - RO
+     - 0
      - Completions with status INPUT_ERROR
    * - 0x050
      - ``STAT_CRC_PASS``
      - RO
+     - 0
      - OK completions with CRC pass
    * - 0x054
      - ``STAT_HALVES``
      - RO
+     - 0
      - Half-iterations executed
    * - 0x058
      - ``STAT_SISO_BUSY``
      - RO
+     - 0
      - Cycles in which a SISO recursion holds a valid step
    * - 0x05C
      - ``STAT_CYCLES``
      - RO
+     - 0
      - Cycles since reset or clear
    * - 0x060
      - ``STAT_CLEAR``
      - WO
+     - None
      - [0] clears every statistics counter
 
 A read returns the register as it stands at the start of its access cycle,
