@@ -414,11 +414,12 @@ CI and are marked (long).
    * - Run-time parallelism P
      - Parallelism and memory layout (microarchitecture)
      - ``corner_k40_p1``, ``corner_p_change``, ``acq_p_sweep``,
-       ``mixed_all_sizes``
+       ``mixed_all_sizes``, ``p_change_back_to_back``
      - P and the segment length of every job equal the model's choice. K=40
        and K=48 run with P=1, and ``mixed_all_sizes`` reaches every P of the
        build. Jobs that follow each other without a gap change P in both
-       directions.
+       directions, and every ordered pair of P values meets while the job
+       ahead decodes.
    * - Radix-4 Max-Log-MAP with windows, boundary metrics, saturation and
        0.75 scaling
      - Numerics, Half-iteration schedule (microarchitecture)
@@ -484,12 +485,15 @@ CI and are marked (long).
        last accepted beat and that no beat is lost or repeated.
    * - Job ring and completion FIFO
      - Job flow (interface)
-     - ``reg_level_full``, ``reg_fifo_full_decoded``, ``mixed_random``, every
-       test
+     - ``reg_level_full``, ``reg_fifo_full_decoded``, ``push_at_free_read``,
+       ``comp_full_at_take``, ``mixed_random``, every test
      - Completions arrive in submission order. ``LEVEL`` counts 16 slots and
        16 completions, a push to full slots gets ``pslverr`` and sets
        ``SLOT_FULL``, and completions wait in their slots while the FIFO is
-       full, also those of decoded jobs, with their fields intact.
+       full, also those of decoded jobs, with their fields intact. A freed
+       slot takes a push from the cycle after its completion enters the
+       FIFO, and a pop lets a waiting completion enter in the next cycle, also
+       around the take of a loaded job.
    * - Descriptor validation
      - Descriptor validation (interface)
      - ``mixed_rejected``, ``mixed_rejected_sweep``, ``mixed_random``,
@@ -544,9 +548,11 @@ CI and are marked (long).
      - ``abort_queued``, ``abort_loading``, ``abort_loading_stream``,
        ``abort_loaded``, ``abort_decoding``, ``abort_half_boundary``,
        ``abort_output``, ``abort_no_match``, ``abort_at_sop_cut``,
-       ``acq_abort_flush``
+       ``abort_at_last_write``, ``abort_next_at_take``, ``acq_abort_flush``
      - ABORTED in order with the halves completed, CRC fail and stop reason
-       0, and no output. The rest of a loading packet is dropped, also when
+       0, and no output. A half whose last write-back meets the abort counts
+       as completed, and a loaded job aborted in any cycle around its take
+       completes ABORTED without ``ABORT_NO_MATCH``. The rest of a loading packet is dropped, also when
        beats stream in the cycle of the abort. An abort after the last-half
        decision or of an unknown tag sets ``ABORT_NO_MATCH``. An abort near
        the ``sop`` beat that cuts a loading packet gives ABORTED up to the
@@ -620,12 +626,13 @@ CI and are marked (long).
    * - Reset
      - Reset (interface)
      - ``reset_mid_traffic``, ``reset_clears_state``, ``reset_first_cycle``,
-       ``reset_first_beat``, ``frame_reset_mid_packet``
+       ``reset_first_beat``, ``frame_reset_mid_packet``, ``reset_at_take``
      - Ports quiet in reset, every register at its reset value, jobs in
        flight lost, the tag reservation gone, an unfinished output packet
        followed by a new ``sop``, and the rest of a cut packet dropped. An APB
        access and an input beat are served in the first cycle after the
-       internal reset ends.
+       internal reset ends, also after a reset in any cycle around a take,
+       and a new stream then decodes exactly.
    * - Invariants
      - Numerics (microarchitecture)
      - ``inv_own_input``, ``inv_one_iteration``, ``inv_llr_doubling``
@@ -667,9 +674,12 @@ Some behaviour has no top-level test that checks it:
   a single step, whatever the pipeline delays are.
 - At W=16 no K runs one window per lane, because ``M`` is at least 32, so
   ``acq_p_sweep`` reaches that case at W=32 and W=64 only.
-- CI runs the full top-level list at the default build only, and the subset
-  of ``dv/tb/tests_params.txt`` at (4, 16, 5) and (8, 64, 8). The full list
-  was run outside CI at the eight further builds of the README with
+- CI runs the full top-level list at the default build only. At (4, 16, 5)
+  and (8, 64, 8) it runs the subset of ``dv/tb/tests_params.txt``
+  (``make test-params``), and at (4, 32, 6) and (8, 64, 8) the decode tests
+  of ``dv/tb/tests_macros.txt`` on the macro build's RAM wrappers and
+  behavioural macro models (``make test-macros``). The full list was run
+  outside CI at the eight further builds of the README with
   ``make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..``.
 
 Metric bounds in the model
@@ -879,8 +889,9 @@ The measurement has these limits:
   is higher than the count of the fall-through path.
 - Package functions carry no points, so ``htd_pkg::select_log2p`` is seen
   only through the ``cp_parallel_*`` points.
-- ``htd_llr_loader`` and ``htd_turbo_decoder`` hold only instances and
-  assignments and have no points.
+- ``htd_turbo_decoder`` holds only instances and has no points.
+  ``htd_llr_loader`` has a single line point, the register of
+  ``loader_siso_tail``.
 - ``htd_ram_macro_1r1w`` and ``htd_ram_macro_1rw`` are built only with
   ``HTD_ASAP7_MACROS`` and are not measured.
 - The unit testbench runs are not merged.
