@@ -671,8 +671,9 @@ Job and half configuration
    ``ctrl_job_start`` and shows ``agu_ctrl_ready``. This ends long before half
    0 does, so the controller never waits for it, and its checker asserts it at
    every interleaved half start.
-   ``ctrl_dp_flush`` clears every valid bit and window state in the AGU,
-   network, SISOs, extrinsic write path and live CRC.
+   ``ctrl_dp_flush`` clears every valid bit and window state in the AGU, the
+   loader's channel read port, the network, the SISOs, the extrinsic write
+   path and agreement check, and the live CRC.
 
 Read path
    ``agu_issue`` (``agu_issue_t``) is registered. ``htd_ext_mem`` reads the
