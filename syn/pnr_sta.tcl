@@ -10,6 +10,17 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set out [open $report_file w]
 puts $out "design [current_design]"
+
+# CONSTRAINT CHECKS
+# The lines that check_setup prints are kept between the begin and end lines for report.py.
+sta::redirect_string_begin
+set clean [check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops \
+  -generated_clocks]
+set problems [sta::redirect_string_end]
+puts $out "check_setup begin"
+puts -nonewline $out $problems
+puts $out "check_setup end [expr {$clean ? "clean" : "failed"}]"
+
 puts $out [format "period_ps %.0f" [sta::time_sta_ui [[lindex [all_clocks] 0] period]]]
 
 # CELLS AND AREA

@@ -30,6 +30,26 @@ def number(path, key, value):
         raise ReportError(f"{path}: {key} is not a number: {value}") from None
 
 
+# CHECK_SETUP SECTION
+CHECK_SETUP_BEGIN = "check_setup begin"
+CHECK_SETUP_END = re.compile(r"^check_setup end (clean|failed)$")
+
+
+def split_check_setup(path, lines):
+    """The other lines of a report and the problems listed in its check_setup section."""
+    begins = [index for index, line in enumerate(lines) if line == CHECK_SETUP_BEGIN]
+    ends = [index for index, line in enumerate(lines) if CHECK_SETUP_END.match(line)]
+    if not begins and not ends:
+        raise ReportError(f"{path}: no check_setup section")
+    if len(begins) != 1 or len(ends) != 1 or ends[0] < begins[0]:
+        raise ReportError(f"{path}: the check_setup section has no single begin and end line")
+    begin, end = begins[0], ends[0]
+    problems = lines[begin + 1:end]
+    if CHECK_SETUP_END.match(lines[end])[1] != "clean" and not problems:
+        problems = ["check_setup failed without a message"]
+    return lines[:begin] + lines[end + 1:], problems
+
+
 def print_table(header, rows):
     widths = [max(len(str(line[column])) for line in [header] + rows)
               for column in range(len(header))]
@@ -91,7 +111,8 @@ def read_synth_sta(path):
     numbers = {}
     paths = []
     blocks = []
-    for line in read_report(path):
+    lines, problems = split_check_setup(path, read_report(path))
+    for line in lines:
         if match := SYNTH_NUMBER.match(line):
             numbers[match[1]] = match[2]
         elif match := SYNTH_PATH.match(line):
@@ -110,13 +131,13 @@ def read_synth_sta(path):
         raise ReportError(f"{path}: no path lines")
     if not blocks:
         raise ReportError(f"{path}: no block lines")
-    return numbers, paths, blocks
+    return numbers, paths, blocks, problems
 
 
 def synth(args):
     reports = args.work / "reports" / "asap7" / "htd_turbo_decoder" / args.variant
     cells, types = read_stat(reports / "synth_stat.txt")
-    numbers, paths, blocks = read_synth_sta(reports / "htd_sta_wc.rpt")
+    numbers, paths, blocks, problems = read_synth_sta(reports / "htd_sta_wc.rpt")
 
     flops = sum(count for name, count in types.items() if FLOP.match(name))
     latches = sum(count for name, count in types.items() if LATCH.match(name))
@@ -134,6 +155,9 @@ def synth(args):
     print(f"macros              {macros}")
     for name in sorted(name for name in types if MACRO.match(name)):
         print(f"  {name:<19} {types[name]}")
+    print(f"check_setup         {'failed' if problems else 'clean'}")
+    for problem in problems:
+        print(f"  {problem}")
     print(f"period_ps           {float(numbers['period_ps']):.0f}")
     print(f"worst_setup_slack   {worst:.1f} ps (WC, data pins)")
     print(f"reset_data_ends     {numbers['reset_data_endpoints']} (data pins reached from the reset synchronizer)")
@@ -150,7 +174,7 @@ def synth(args):
     print("flops and macros per block:")
     for name, block_flops, block_macros in blocks:
         print(f"  {name:<40}{block_flops:8d} {block_macros:4d}")
-    return 0 if worst >= 0 else 2
+    return 0 if worst >= 0 and not problems else 2
 
 
 # BLOCK LAYOUTS
@@ -169,7 +193,8 @@ PEAK_MEMORY = re.compile(r"Peak memory: (\d+)KB")
 
 def read_signoff(path):
     values = {}
-    for line in read_report(path):
+    lines, problems = split_check_setup(path, read_report(path))
+    for line in lines:
         match = LINE.match(line)
         if not match:
             raise ReportError(f"{path}: cannot parse line: {line}")
@@ -188,6 +213,7 @@ def read_signoff(path):
             raise ReportError(f"{path}: {key} is not two numbers: {values[key]}")
         row[key] = [number(path, key, value) for value in latencies]
     row["design"] = values["design"]
+    row["check_setup"] = problems
     return row
 
 
@@ -219,6 +245,8 @@ def read_peak_memory(logs):
 
 def block_verdict(row):
     misses = []
+    if row["check_setup"]:
+        misses.append("check_setup")
     if row["unrouted_nets"] > 0:
         misses.append("unrouted")
     if row["drc"] > 0:
@@ -256,6 +284,8 @@ def blocks(args):
             print(f"error: {block}: {error}", file=sys.stderr)
             failed = True
             continue
+        for problem in row["check_setup"]:
+            print(f"error: {block}: check_setup: {problem}", file=sys.stderr)
         result = block_verdict(row)
         failed |= result != "met"
         routed = f"{row['signal_nets'] - row['unrouted_nets']:.0f}/{row['signal_nets']:.0f}"

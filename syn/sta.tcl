@@ -99,6 +99,15 @@ puts $out "macros $macros"
 puts $out "flops $flops"
 puts $out "latches $latches"
 
+# CONSTRAINT CHECKS
+sta::redirect_string_begin
+set clean [check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops \
+  -generated_clocks]
+set problems [sta::redirect_string_end]
+puts $out "check_setup begin"
+puts -nonewline $out $problems
+puts $out "check_setup end [expr {$clean ? "clean" : "failed"}]"
+
 # RESET NET PATHS
 # The synchronized reset drives only asynchronous clears, whose recovery and removal checks wait
 # for the placed design with its buffered reset net. The synchronizer stages reach data pins only
