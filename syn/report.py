@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import pathlib
 import re
 import sys
@@ -28,6 +29,18 @@ def number(path, key, value):
         return float(value)
     except ValueError:
         raise ReportError(f"{path}: {key} is not a number: {value}") from None
+
+
+# OpenSTA gives a check without a path the slack INF (1e30 s), which reaches a report as 1e+30,
+# 1e+42 or inf depending on the unit, so a slack beyond one second stands for no path.
+NO_PATH_SLACK_PS = 1e12
+
+
+def slack_number(path, key, value):
+    result = number(path, key, value)
+    if not math.isfinite(result) or abs(result) >= NO_PATH_SLACK_PS:
+        raise ReportError(f"{path}: {key} is {value}, the slack of a check with no path")
+    return result
 
 
 # CHECK_SETUP SECTION
@@ -72,7 +85,7 @@ SYNTH_NUMBERS = ("corner", "period_ps", "instances", "macros", "flops", "latches
 SYNTH_NUMBER = re.compile(rf"^({'|'.join(SYNTH_NUMBERS)}) (\S+)$")
 SYNTH_PATH = re.compile(
     r"^(path \d+|unit \S+) slack (\S+) arrival (\S+) levels (\d+) from (\S+) to (\S+)$")
-SYNTH_NO_PATH = re.compile(r"^unit \S+ none$")
+SYNTH_NO_PATH = re.compile(r"^unit (\S+) none$")
 SYNTH_BLOCK = re.compile(r"^block (\S+) flops (\d+) macros (\d+)$")
 
 
@@ -117,10 +130,13 @@ def read_synth_sta(path):
             numbers[match[1]] = match[2]
         elif match := SYNTH_PATH.match(line):
             label, value, arrival, levels, start, end = match.groups()
-            paths.append((label, float(value), float(arrival), int(levels), start, end))
+            path_slack = slack_number(path, f"{label} slack", value)
+            paths.append((label, path_slack, float(arrival), int(levels), start, end))
         elif match := SYNTH_BLOCK.match(line):
             blocks.append((match[1], int(match[2]), int(match[3])))
-        elif not SYNTH_NO_PATH.match(line):
+        elif match := SYNTH_NO_PATH.match(line):
+            raise ReportError(f"{path}: no timed path ends in unit {match[1]}")
+        else:
             raise ReportError(f"{path}: cannot parse line: {line}")
     for key in SYNTH_NUMBERS:
         if key not in numbers:
@@ -131,6 +147,7 @@ def read_synth_sta(path):
         raise ReportError(f"{path}: no path lines")
     if not blocks:
         raise ReportError(f"{path}: no block lines")
+    slack_number(path, "worst_setup_slack_ps", numbers["worst_setup_slack_ps"])
     return numbers, paths, blocks, problems
 
 
@@ -181,8 +198,8 @@ def synth(args):
 BLOCK_NUMBERS = ["period_ps", "cells", "macros", "area_um2", "signal_nets", "unrouted_nets",
                  "setup_violations", "hold_violations", "max_slew_violations",
                  "max_cap_violations"]
-BLOCK_NUMBERS += [f"{check}_{kind}_{corner}_ps" for corner in CORNERS
-                  for check in ("setup", "hold") for kind in ("ws", "tns")]
+BLOCK_NUMBERS += [f"{check}_tns_{corner}_ps" for corner in CORNERS for check in ("setup", "hold")]
+BLOCK_SLACKS = [f"{check}_ws_{corner}_ps" for corner in CORNERS for check in ("setup", "hold")]
 RESET_KEYS = ["reset_max_slack_ps", "reset_min_slack_ps"]
 LATENCY_KEYS = [f"clock_latency_{corner}_ps" for corner in CORNERS]
 LINE = re.compile(r"^(\S+) (.+)$")
@@ -200,13 +217,14 @@ def read_signoff(path):
             raise ReportError(f"{path}: cannot parse line: {line}")
         if match[1] != "unrouted_net":
             values[match[1]] = match[2]
-    for key in ["design"] + BLOCK_NUMBERS + RESET_KEYS + LATENCY_KEYS:
+    for key in ["design"] + BLOCK_NUMBERS + BLOCK_SLACKS + RESET_KEYS + LATENCY_KEYS:
         if key not in values:
             raise ReportError(f"{path}: no {key} line")
     row = {key: number(path, key, values[key]) for key in BLOCK_NUMBERS}
+    row.update({key: slack_number(path, key, values[key]) for key in BLOCK_SLACKS})
     for key in RESET_KEYS:
         first = values[key].split()[0]
-        row[key] = None if first == "none" else number(path, key, first)
+        row[key] = None if first == "none" else slack_number(path, key, first)
     for key in LATENCY_KEYS:
         latencies = values[key].split()
         if len(latencies) != 2:
@@ -317,7 +335,7 @@ def assembled(args):
             instances.append(match.groups())
         elif match := SLACK_LINE.match(line):
             key, none, value, start, end = match.groups()
-            checks[key] = None if none else (number(args.report, key, value), start, end)
+            checks[key] = None if none else (slack_number(args.report, key, value), start, end)
         else:
             raise ReportError(f"{args.report}: cannot parse line: {line}")
     for key in ["design", "period_ps", "check_setup"] + ASSEMBLED_CHECKS:
