@@ -60,6 +60,8 @@ HTD_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 faker
     fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(HTD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(HTD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# The fake RAM and register-file macros of the platform come with LEF and Liberty but no GDS, so
+# the final merge is allowed to find no layout for them.
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT

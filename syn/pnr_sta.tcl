@@ -4,6 +4,9 @@ load_design 6_final.odb 6_final.sdc
 set report_file $::env(REPORTS_DIR)/htd_pnr_signoff.rpt
 set paths_file $::env(REPORTS_DIR)/htd_pnr_signoff_paths.rpt
 
+# PARASITICS
+# OpenRCX extracts the block with the platform's single rules file (rcx_patterns.rules), which has
+# no process corners, so the one 6_final.spef is read for both WC and BC.
 set_propagated_clock [all_clocks]
 set sta_recovery_removal_checks_enabled 1
 read_spef $::env(RESULTS_DIR)/6_final.spef

@@ -168,6 +168,10 @@ foreach block [lsort -unique [concat [dict keys $block_flops] [dict keys $block_
   if {[dict exists $block_macros $block]} {
     set block_macro_count [dict get $block_macros $block]
   }
+  # Groups under 50 are left out to keep the table to the units and their larger parts. In the S=4
+  # build these are the reset synchronizer, the loader's placement control, the extrinsic RAMs and
+  # the NII store (five or six macros each) and the ten flops that Yosys named without their
+  # hierarchy. The totals at the top of the report count them all.
   if {$block_flop_count + $block_macro_count < 50} {
     continue
   }
