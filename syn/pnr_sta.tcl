@@ -1,8 +1,12 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-
 set report_file $::env(REPORTS_DIR)/htd_pnr_signoff.rpt
 set paths_file $::env(REPORTS_DIR)/htd_pnr_signoff_paths.rpt
+
+# The reports of an earlier sign-off are removed first, because the path report is only appended
+# to and a run that fails must leave no report for make pnr-report to read.
+file delete -force $report_file $paths_file
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
 
 # PARASITICS
 # OpenRCX extracts the block with the platform's single rules file (rcx_patterns.rules), which has

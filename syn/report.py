@@ -235,6 +235,18 @@ def read_signoff(path):
     return row
 
 
+def check_fresh(report, results):
+    # A sign-off report older than the final layout belongs to an earlier run of the flow.
+    if not report.is_file():
+        raise ReportError(f"missing report {report}")
+    for name in ("6_final.odb", "6_final.spef"):
+        layout = results / name
+        if not layout.is_file():
+            raise ReportError(f"missing layout {layout}")
+        if report.stat().st_mtime_ns < layout.stat().st_mtime_ns:
+            raise ReportError(f"{report} is older than {layout}. Run the sign-off again.")
+
+
 def read_drc(report, route_log):
     # The router writes its violation list to the report and the count of its last pass to the
     # log, and both must agree.
@@ -291,8 +303,10 @@ def blocks(args):
     failed = False
     for block in args.blocks:
         reports = args.work / "reports" / "asap7" / block / args.variant
+        results = args.work / "results" / "asap7" / block / args.variant
         logs = args.work / "logs" / "asap7" / block / args.variant
         try:
+            check_fresh(reports / "htd_pnr_signoff.rpt", results)
             row = read_signoff(reports / "htd_pnr_signoff.rpt")
             if block != row["design"] and not block.startswith(row["design"] + "_"):
                 raise ReportError(f"{reports}: report is for {row['design']}")
