@@ -154,17 +154,21 @@ PNR_WORK ?= $(CURDIR)/build/syn
 INTERFACE_WORK := $(BUILD)/pnr_interfaces
 INTERFACE_SDC ?= $(CURDIR)/syn/constraint.sdc
 INTERFACE_NETLIST := $(INTERFACE_WORK)/htd_turbo_decoder.v
-flow_variable = $(shell $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk print-$(1) | sed -n 's/^$(1): //p')
+# An empty value stops make with an error, because $(shell) drops the exit status of the flow.
+flow_variable = $(or $(shell $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk print-$(1) | sed -n 's/^$(1): //p'), \
+  $(error $(2) is empty because the flow printed no $(1) from syn/config.mk))
 
 pnr-interfaces:
 	rm -rf $(INTERFACE_WORK)
 	mkdir -p $(INTERFACE_WORK)
-	HTD_MACRO_LIBS="$(call flow_variable,ADDITIONAL_LIBS)" HTD_TOP_NETLIST=$(INTERFACE_NETLIST) \
+	HTD_MACRO_LIBS="$(call flow_variable,ADDITIONAL_LIBS,HTD_MACRO_LIBS)" \
+	  HTD_TOP_NETLIST=$(INTERFACE_NETLIST) \
 	  HTD_DEFINES="-DHTD_NUM_SISO=$(PNR_NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) \
 	  -DHTD_LLR_WIDTH=$(LLR_WIDTH) -DHTD_ASAP7_MACROS" \
 	  yosys -q -l $(INTERFACE_WORK)/yosys.log -c syn/top_netlist.tcl
-	WC_LIB_FILES="$(call flow_variable,WC_LIB_FILES)" BC_LIB_FILES="$(call flow_variable,BC_LIB_FILES)" \
+	WC_LIB_FILES="$(call flow_variable,WC_LIB_FILES,WC_LIB_FILES)" \
+	  BC_LIB_FILES="$(call flow_variable,BC_LIB_FILES,BC_LIB_FILES)" \
 	  PNR_WORK=$(PNR_WORK) PNR_CONFIG=$(PNR_CONFIG) PNR_BLOCKS="$(PNR_BLOCKS)" \
 	  HTD_TOP_NETLIST=$(INTERFACE_NETLIST) HTD_SDC=$(INTERFACE_SDC) INTERFACE_WORK=$(INTERFACE_WORK) \
 	  sta -no_init -exit syn/top_sta.tcl > $(INTERFACE_WORK)/sta.log || \
