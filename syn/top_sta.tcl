@@ -88,7 +88,7 @@ foreach layout $layouts {
 # CONSTRAINTS
 # The ports of the top are constrained as in a unit's layout. Wires between blocks have no
 # parasitics, so they are ideal, and the clock is propagated through the tree of each block.
-read_sdc $::env(HTD_SDC)
+checked {read_sdc $::env(HTD_SDC)}
 set_propagated_clock [all_clocks]
 set sta_recovery_removal_checks_enabled 1
 puts $out [format "period_ps %.0f" [sta::time_sta_ui [[lindex [all_clocks] 0] period]]]
