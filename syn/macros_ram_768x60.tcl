@@ -4,10 +4,28 @@
 set macro_x 9.0
 set macro_y 57.0
 set macro_pitch 14.5
+set expected_rows {0 1 2 3 4 5}
 
+set placed_rows {}
+set other_macros {}
 foreach inst [[ord::get_db_block] getInsts] {
-  if {[[$inst getMaster] isBlock] && [regexp {g_row\D*(\d+)} [$inst getName] -> row]} {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  if {[regexp {g_row\D*(\d+)} [$inst getName] -> row]} {
     place_macro -macro_name [$inst getName] -orientation R0 \
       -location [list [expr {$macro_x + $row * $macro_pitch}] $macro_y]
+    lappend placed_rows $row
+  } else {
+    lappend other_macros [$inst getName]
   }
 }
+
+# PLACEMENT CHECK
+# A macro left to the macro placer would break the single row, so the block must hold one macro
+# for each row and no other.
+if {[lsort -integer $placed_rows] ne $expected_rows || [llength $other_macros] > 0} {
+  error "expected one macro on each of rows {$expected_rows} and no other, found rows\
+    {[lsort -integer $placed_rows]} and other macros {$other_macros}"
+}
+puts "placed [llength $placed_rows] register files in one row"
