@@ -1,15 +1,33 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-
 set report_file $::env(REPORTS_DIR)/htd_pnr_signoff.rpt
 set paths_file $::env(REPORTS_DIR)/htd_pnr_signoff_paths.rpt
 
+# The reports of an earlier sign-off are removed first, because the path report is only appended
+# to and a run that fails must leave no report for make pnr-report to read.
+file delete -force $report_file $paths_file
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+# PARASITICS
+# OpenRCX extracts the block with the platform's single rules file (rcx_patterns.rules), which has
+# no process corners, so the one 6_final.spef is read for both WC and BC.
 set_propagated_clock [all_clocks]
 set sta_recovery_removal_checks_enabled 1
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set out [open $report_file w]
 puts $out "design [current_design]"
+
+# CONSTRAINT CHECKS
+# The lines that check_setup prints are kept between the begin and end lines for report.py.
+sta::redirect_string_begin
+set clean [check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops \
+  -generated_clocks]
+set problems [sta::redirect_string_end]
+puts $out "check_setup begin"
+puts -nonewline $out $problems
+puts $out "check_setup end [expr {$clean ? "clean" : "failed"}]"
+
 puts $out [format "period_ps %.0f" [sta::time_sta_ui [[lindex [all_clocks] 0] period]]]
 
 # CELLS AND AREA

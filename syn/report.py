@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import pathlib
 import re
 import sys
@@ -30,6 +31,38 @@ def number(path, key, value):
         raise ReportError(f"{path}: {key} is not a number: {value}") from None
 
 
+# OpenSTA gives a check without a path the slack INF (1e30 s), which reaches a report as 1e+30,
+# 1e+42 or inf depending on the unit, so a slack beyond one second stands for no path.
+NO_PATH_SLACK_PS = 1e12
+
+
+def slack_number(path, key, value):
+    result = number(path, key, value)
+    if not math.isfinite(result) or abs(result) >= NO_PATH_SLACK_PS:
+        raise ReportError(f"{path}: {key} is {value}, the slack of a check with no path")
+    return result
+
+
+# CHECK_SETUP SECTION
+CHECK_SETUP_BEGIN = "check_setup begin"
+CHECK_SETUP_END = re.compile(r"^check_setup end (clean|failed)$")
+
+
+def split_check_setup(path, lines):
+    """The other lines of a report and the problems listed in its check_setup section."""
+    begins = [index for index, line in enumerate(lines) if line == CHECK_SETUP_BEGIN]
+    ends = [index for index, line in enumerate(lines) if CHECK_SETUP_END.match(line)]
+    if not begins and not ends:
+        raise ReportError(f"{path}: no check_setup section")
+    if len(begins) != 1 or len(ends) != 1 or ends[0] < begins[0]:
+        raise ReportError(f"{path}: the check_setup section has no single begin and end line")
+    begin, end = begins[0], ends[0]
+    problems = lines[begin + 1:end]
+    if CHECK_SETUP_END.match(lines[end])[1] != "clean" and not problems:
+        problems = ["check_setup failed without a message"]
+    return lines[:begin] + lines[end + 1:], problems
+
+
 def print_table(header, rows):
     widths = [max(len(str(line[column])) for line in [header] + rows)
               for column in range(len(header))]
@@ -52,7 +85,7 @@ SYNTH_NUMBERS = ("corner", "period_ps", "instances", "macros", "flops", "latches
 SYNTH_NUMBER = re.compile(rf"^({'|'.join(SYNTH_NUMBERS)}) (\S+)$")
 SYNTH_PATH = re.compile(
     r"^(path \d+|unit \S+) slack (\S+) arrival (\S+) levels (\d+) from (\S+) to (\S+)$")
-SYNTH_NO_PATH = re.compile(r"^unit \S+ none$")
+SYNTH_NO_PATH = re.compile(r"^unit (\S+) none$")
 SYNTH_BLOCK = re.compile(r"^block (\S+) flops (\d+) macros (\d+)$")
 
 
@@ -91,15 +124,19 @@ def read_synth_sta(path):
     numbers = {}
     paths = []
     blocks = []
-    for line in read_report(path):
+    lines, problems = split_check_setup(path, read_report(path))
+    for line in lines:
         if match := SYNTH_NUMBER.match(line):
             numbers[match[1]] = match[2]
         elif match := SYNTH_PATH.match(line):
             label, value, arrival, levels, start, end = match.groups()
-            paths.append((label, float(value), float(arrival), int(levels), start, end))
+            path_slack = slack_number(path, f"{label} slack", value)
+            paths.append((label, path_slack, float(arrival), int(levels), start, end))
         elif match := SYNTH_BLOCK.match(line):
             blocks.append((match[1], int(match[2]), int(match[3])))
-        elif not SYNTH_NO_PATH.match(line):
+        elif match := SYNTH_NO_PATH.match(line):
+            raise ReportError(f"{path}: no timed path ends in unit {match[1]}")
+        else:
             raise ReportError(f"{path}: cannot parse line: {line}")
     for key in SYNTH_NUMBERS:
         if key not in numbers:
@@ -110,13 +147,14 @@ def read_synth_sta(path):
         raise ReportError(f"{path}: no path lines")
     if not blocks:
         raise ReportError(f"{path}: no block lines")
-    return numbers, paths, blocks
+    slack_number(path, "worst_setup_slack_ps", numbers["worst_setup_slack_ps"])
+    return numbers, paths, blocks, problems
 
 
 def synth(args):
     reports = args.work / "reports" / "asap7" / "htd_turbo_decoder" / args.variant
     cells, types = read_stat(reports / "synth_stat.txt")
-    numbers, paths, blocks = read_synth_sta(reports / "htd_sta_wc.rpt")
+    numbers, paths, blocks, problems = read_synth_sta(reports / "htd_sta_wc.rpt")
 
     flops = sum(count for name, count in types.items() if FLOP.match(name))
     latches = sum(count for name, count in types.items() if LATCH.match(name))
@@ -134,6 +172,9 @@ def synth(args):
     print(f"macros              {macros}")
     for name in sorted(name for name in types if MACRO.match(name)):
         print(f"  {name:<19} {types[name]}")
+    print(f"check_setup         {'failed' if problems else 'clean'}")
+    for problem in problems:
+        print(f"  {problem}")
     print(f"period_ps           {float(numbers['period_ps']):.0f}")
     print(f"worst_setup_slack   {worst:.1f} ps (WC, data pins)")
     print(f"reset_data_ends     {numbers['reset_data_endpoints']} (data pins reached from the reset synchronizer)")
@@ -150,15 +191,15 @@ def synth(args):
     print("flops and macros per block:")
     for name, block_flops, block_macros in blocks:
         print(f"  {name:<40}{block_flops:8d} {block_macros:4d}")
-    return 0 if worst >= 0 else 2
+    return 0 if worst >= 0 and not problems else 2
 
 
 # BLOCK LAYOUTS
 BLOCK_NUMBERS = ["period_ps", "cells", "macros", "area_um2", "signal_nets", "unrouted_nets",
                  "setup_violations", "hold_violations", "max_slew_violations",
                  "max_cap_violations"]
-BLOCK_NUMBERS += [f"{check}_{kind}_{corner}_ps" for corner in CORNERS
-                  for check in ("setup", "hold") for kind in ("ws", "tns")]
+BLOCK_NUMBERS += [f"{check}_tns_{corner}_ps" for corner in CORNERS for check in ("setup", "hold")]
+BLOCK_SLACKS = [f"{check}_ws_{corner}_ps" for corner in CORNERS for check in ("setup", "hold")]
 RESET_KEYS = ["reset_max_slack_ps", "reset_min_slack_ps"]
 LATENCY_KEYS = [f"clock_latency_{corner}_ps" for corner in CORNERS]
 LINE = re.compile(r"^(\S+) (.+)$")
@@ -169,26 +210,41 @@ PEAK_MEMORY = re.compile(r"Peak memory: (\d+)KB")
 
 def read_signoff(path):
     values = {}
-    for line in read_report(path):
+    lines, problems = split_check_setup(path, read_report(path))
+    for line in lines:
         match = LINE.match(line)
         if not match:
             raise ReportError(f"{path}: cannot parse line: {line}")
         if match[1] != "unrouted_net":
             values[match[1]] = match[2]
-    for key in ["design"] + BLOCK_NUMBERS + RESET_KEYS + LATENCY_KEYS:
+    for key in ["design"] + BLOCK_NUMBERS + BLOCK_SLACKS + RESET_KEYS + LATENCY_KEYS:
         if key not in values:
             raise ReportError(f"{path}: no {key} line")
     row = {key: number(path, key, values[key]) for key in BLOCK_NUMBERS}
+    row.update({key: slack_number(path, key, values[key]) for key in BLOCK_SLACKS})
     for key in RESET_KEYS:
         first = values[key].split()[0]
-        row[key] = None if first == "none" else number(path, key, first)
+        row[key] = None if first == "none" else slack_number(path, key, first)
     for key in LATENCY_KEYS:
         latencies = values[key].split()
         if len(latencies) != 2:
             raise ReportError(f"{path}: {key} is not two numbers: {values[key]}")
         row[key] = [number(path, key, value) for value in latencies]
     row["design"] = values["design"]
+    row["check_setup"] = problems
     return row
+
+
+def check_fresh(report, results):
+    # A sign-off report older than the final layout belongs to an earlier run of the flow.
+    if not report.is_file():
+        raise ReportError(f"missing report {report}")
+    for name in ("6_final.odb", "6_final.spef"):
+        layout = results / name
+        if not layout.is_file():
+            raise ReportError(f"missing layout {layout}")
+        if report.stat().st_mtime_ns < layout.stat().st_mtime_ns:
+            raise ReportError(f"{report} is older than {layout}. Run the sign-off again.")
 
 
 def read_drc(report, route_log):
@@ -219,6 +275,8 @@ def read_peak_memory(logs):
 
 def block_verdict(row):
     misses = []
+    if row["check_setup"]:
+        misses.append("check_setup")
     if row["unrouted_nets"] > 0:
         misses.append("unrouted")
     if row["drc"] > 0:
@@ -245,8 +303,10 @@ def blocks(args):
     failed = False
     for block in args.blocks:
         reports = args.work / "reports" / "asap7" / block / args.variant
+        results = args.work / "results" / "asap7" / block / args.variant
         logs = args.work / "logs" / "asap7" / block / args.variant
         try:
+            check_fresh(reports / "htd_pnr_signoff.rpt", results)
             row = read_signoff(reports / "htd_pnr_signoff.rpt")
             if block != row["design"] and not block.startswith(row["design"] + "_"):
                 raise ReportError(f"{reports}: report is for {row['design']}")
@@ -256,6 +316,8 @@ def blocks(args):
             print(f"error: {block}: {error}", file=sys.stderr)
             failed = True
             continue
+        for problem in row["check_setup"]:
+            print(f"error: {block}: check_setup: {problem}", file=sys.stderr)
         result = block_verdict(row)
         failed |= result != "met"
         routed = f"{row['signal_nets'] - row['unrouted_nets']:.0f}/{row['signal_nets']:.0f}"
@@ -287,7 +349,7 @@ def assembled(args):
             instances.append(match.groups())
         elif match := SLACK_LINE.match(line):
             key, none, value, start, end = match.groups()
-            checks[key] = None if none else (number(args.report, key, value), start, end)
+            checks[key] = None if none else (slack_number(args.report, key, value), start, end)
         else:
             raise ReportError(f"{args.report}: cannot parse line: {line}")
     for key in ["design", "period_ps", "check_setup"] + ASSEMBLED_CHECKS:

@@ -99,6 +99,15 @@ puts $out "macros $macros"
 puts $out "flops $flops"
 puts $out "latches $latches"
 
+# CONSTRAINT CHECKS
+sta::redirect_string_begin
+set clean [check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops \
+  -generated_clocks]
+set problems [sta::redirect_string_end]
+puts $out "check_setup begin"
+puts -nonewline $out $problems
+puts $out "check_setup end [expr {$clean ? "clean" : "failed"}]"
+
 # RESET NET PATHS
 # The synchronized reset drives only asynchronous clears, whose recovery and removal checks wait
 # for the placed design with its buffered reset net. The synchronizer stages reach data pins only
@@ -159,6 +168,10 @@ foreach block [lsort -unique [concat [dict keys $block_flops] [dict keys $block_
   if {[dict exists $block_macros $block]} {
     set block_macro_count [dict get $block_macros $block]
   }
+  # Groups under 50 are left out to keep the table to the units and their larger parts. In the S=4
+  # build these are the reset synchronizer, the loader's placement control, the extrinsic RAMs and
+  # the NII store (five or six macros each) and the ten flops that Yosys named without their
+  # hierarchy. The totals at the top of the report count them all.
   if {$block_flop_count + $block_macro_count < 50} {
     continue
   }
