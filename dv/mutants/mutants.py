@@ -161,19 +161,26 @@ UNIT_ARGS = {
 }
 
 
-def test_command(test, root, build):
+def make_commands(test, root, build):
+    """Returns the build command and the test command of a catching test."""
     kind, name = test.split(":")
     if kind == "unit":
-        return ["make", "-C", os.path.join(root, "dv", "units", name), "test", f"BUILD={build}"] + \
+        unit = ["make", "-C", os.path.join(root, "dv", "units", name), f"BUILD={build}"] + \
             UNIT_ARGS.get(name, [])
-    return ["make", "-C", os.path.join(root, "dv", "tb"), "run", f"TEST={name}",
-            f"BUILD_DIR={build}"]
+        return unit + ["build"], unit + ["test"]
+    top = ["make", "-C", os.path.join(root, "dv", "tb"), f"BUILD_DIR={build}"]
+    return top + ["build"], top + ["run", f"TEST={name}"]
+
+
+# A mutant whose test runs past this is not judged, so the run fails. The testbench's own cycle
+# watchdog ends a hung test long before it.
+TEST_TIMEOUT_S = 1800
 
 
 def run_one(row, build_root):
     root = os.path.join(build_root, row["id"], "src")
     shutil.rmtree(os.path.join(build_root, row["id"]), ignore_errors=True)
-    for part in ["rtl", "dv", "Makefile"]:
+    for part in ["rtl", "dv", "include", "Makefile"]:
         source = os.path.join(REPO, part)
         target = os.path.join(root, part)
         if os.path.isdir(source):
@@ -193,19 +200,20 @@ def run_one(row, build_root):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
-    log = os.path.join(build_root, row["id"], "test.log")
-    with open(log, "w") as handle:
-        result = subprocess.run(test_command(row["test"], root,
-                                             os.path.join(build_root, row["id"], "build")),
-                                stdout=handle, stderr=subprocess.STDOUT)
-    with open(log) as handle:
-        text = handle.read()
-    if result.returncode == 0:
-        return "survived"
-    if re.search(r"%Error(?!.*Assertion)|error: |Error 1\b.*verilator", text) and \
-            "passed" not in text and "FAIL" not in text:
-        return "no build"
-    return "killed"
+
+    # The build must pass on its own, so a mutant that does not compile is never a kill.
+    build_command, run_command = make_commands(row["test"], root,
+                                               os.path.join(build_root, row["id"], "build"))
+    with open(os.path.join(build_root, row["id"], "build.log"), "w") as handle:
+        if subprocess.run(build_command, stdout=handle, stderr=subprocess.STDOUT).returncode:
+            return "no build"
+    with open(os.path.join(build_root, row["id"], "test.log"), "w") as handle:
+        try:
+            result = subprocess.run(run_command, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=TEST_TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            return "timed out"
+    return "survived" if result.returncode == 0 else "killed"
 
 
 def read_waivers():
@@ -290,6 +298,10 @@ def read_listed(name):
 def run(args):
     build_root = os.path.join(REPO, "build", "mutants")
     rows = [row for row in read_table() if not args.only or row["id"] in args.only]
+    missing = sorted(set(args.only or []) - {row["id"] for row in rows})
+    if missing or not rows:
+        print(f"no such mutant: {' '.join(missing)}" if missing else "no mutant in the table")
+        return 1
     waivers = read_waivers()
     equivalent = read_listed("equivalent.txt")
     if len(waivers) > 2:
@@ -310,12 +322,13 @@ def run(args):
     killed = sum(1 for value in results.values() if value == "killed")
     waived = sum(1 for value in results.values()
                  if value.startswith("waived") or value.startswith("equivalent"))
-    removed = sum(1 for value in results.values() if value in ("no build", "line gone"))
-    failed = len(results) - killed - waived - removed
+    unjudged = sum(1 for value in results.values()
+                   if value in ("no build", "line gone", "timed out"))
+    failed = len(results) - killed - waived - unjudged
     print(f"mutants: {killed} killed, {waived} waived or equivalent, {failed} survived, "
-          f"{removed} to leave the table (no build or line gone)")
-    print(f"{killed + waived} passed, {failed} failed")
-    return 1 if failed else 0
+          f"{unjudged} not judged (no build, line gone or timed out)")
+    print(f"{killed + waived} passed, {failed + unjudged} failed")
+    return 1 if failed or unjudged or not results else 0
 
 
 def main():

@@ -20,9 +20,11 @@ VERILATOR ?= verilator
 VFLAGS := --cc --exe --build -j 2 -Wall -Wno-UNUSEDPARAM --assert --x-assign unique --x-initial unique \
           --top-module htd_agu_perm_tb -o tb
 
-.PHONY: test lint clean
+.PHONY: test build lint clean
 
-test: $(foreach lanes,$(LANE_COUNTS),$(BUILD)/s$(lanes)/tb)
+build: $(foreach lanes,$(LANE_COUNTS),$(BUILD)/s$(lanes)/tb)
+
+test: build
 	@passed=0; failed=0; \
 	for lanes in $(LANE_COUNTS); do \
 	  log=$(BUILD)/s$$lanes/run.log; \

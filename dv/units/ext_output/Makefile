@@ -1,6 +1,6 @@
 ROOT := $(abspath ../../..)
 RTL := $(ROOT)/rtl
-BUILD := $(ROOT)/build/ext_output
+BUILD ?= $(ROOT)/build/ext_output
 
 RTL_SRCS := \
 	$(RTL)/htd_pkg.sv \
@@ -19,30 +19,35 @@ SISO_COUNTS ?= 16 8 4
 SEED ?= 1
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -j 2 --top-module tb_ext_output
 
-.PHONY: test lint clean
+.PHONY: test build lint clean
 
-# Builds and runs every SISO count, then totals the results.
-test:
+build: $(foreach count,$(SISO_COUNTS),$(BUILD)/s$(count)/obj/Vtb_ext_output)
+
+$(BUILD)/s%/obj/Vtb_ext_output: $(RTL_SRCS) $(CHECKER_SRCS) $(TB_SRCS) Makefile
+	@mkdir -p $(BUILD)/s$*
+	verilator $(VERILATOR_FLAGS) -DHTD_NUM_SISO=$* --Mdir $(BUILD)/s$*/obj \
+	  $(RTL_SRCS) $(CHECKER_SRCS) $(TB_SRCS) > $(BUILD)/s$*/build.log 2>&1 || \
+	  { tail -n 40 $(BUILD)/s$*/build.log; exit 1; }
+
+# Runs every SISO count, then totals the results.
+test: build
 	@pass=0; fail=0; \
 	for count in $(SISO_COUNTS); do \
 	  dir=$(BUILD)/s$$count; \
-	  mkdir -p $$dir; \
-	  if ! verilator $(VERILATOR_FLAGS) -DHTD_NUM_SISO=$$count --Mdir $$dir/obj \
-	      $(RTL_SRCS) $(CHECKER_SRCS) $(TB_SRCS) > $$dir/build.log 2>&1; then \
-	    echo "FAIL build for NUM_SISO=$$count (see $$dir/build.log)"; fail=$$((fail + 1)); continue; \
-	  fi; \
-	  $$dir/obj/Vtb_ext_output +verilator+seed+$(SEED) > $$dir/run.log 2>&1; \
+	  $$dir/obj/Vtb_ext_output +verilator+seed+$(SEED) > $$dir/run.log 2>&1; status=$$?; \
 	  grep -E '^(PASS|FAIL)' $$dir/run.log | sed "s/^/[S=$$count] /"; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/run.log | tail -n 1); \
-	  if [ -z "$$line" ]; then \
-	    echo "FAIL run for NUM_SISO=$$count ended early (see $$dir/run.log)"; fail=$$((fail + 1)); \
-	  else \
+	  if [ -n "$$line" ]; then \
 	    pass=$$((pass + $$(echo $$line | cut -d' ' -f1))); \
 	    fail=$$((fail + $$(echo $$line | cut -d' ' -f3))); \
 	  fi; \
+	  if [ -z "$$line" ] || [ $$status -ne 0 ]; then \
+	    echo "FAIL run for NUM_SISO=$$count, exit status $$status (see $$dir/run.log)"; \
+	    fail=$$((fail + 1)); \
+	  fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	test $$fail -eq 0 && test $$pass -gt 0
 
 # Package constants that these two units do not use are not reported.
 lint:

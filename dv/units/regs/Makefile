@@ -24,7 +24,9 @@ TB := $(CURDIR)/tb_regs.cpp $(CURDIR)/regs_model.cpp $(MODEL)/code.cpp $(MODEL)/
 VFLAGS := -Wall --assert $(DEFINES) --top-module $(TOP) -Mdir $(OBJ) --x-assign unique --x-initial unique
 CXXFLAGS := -O1 -std=c++17 -I$(ROOT)/include -I$(MODEL) $(DEFINES)
 
-.PHONY: test lint clean
+.PHONY: test build lint clean
+
+build: $(OBJ)/V$(TOP)
 
 test: $(OBJ)/V$(TOP)
 	$(OBJ)/V$(TOP) +verilator+rand+reset+2
