@@ -23,6 +23,8 @@ def read_known(path):
             for line in handle:
                 name, _, reason = line.partition("#")
                 name = name.strip()
+                if name and not reason.strip():
+                    sys.exit("known failure %s has no reason" % name)
                 if name:
                     known[name] = reason.strip()
     except FileNotFoundError:
@@ -58,13 +60,16 @@ def main():
         verdict = [line for line in output.splitlines()
                    if line.startswith("PASS ") or line.startswith("FAIL ")]
         summary = verdict[-1] if verdict else (output.strip().splitlines() or ["no output"])[-1]
+        # A known failure counts only when the test itself reported it, never on a crash or
+        # a time-out.
+        reported = bool(verdict) and verdict[-1].startswith("FAIL ")
         if ok:
             passed += 1
             extra = "  (listed as known failure, now passes)" if name in known else ""
             print("PASS   %-28s %6.1fs%s" % (name, elapsed, extra))
         else:
             failed += 1
-            if name in known:
+            if name in known and reported:
                 print("KNOWN  %-28s %6.1fs  %s  [%s]" % (name, elapsed, summary, known[name]))
             else:
                 unexpected += 1
@@ -77,7 +82,7 @@ def main():
     if failed != unexpected:
         print("known failures: %d" % (failed - unexpected))
     print("%d passed, %d failed" % (passed, failed))
-    return 1 if unexpected else 0
+    return 1 if unexpected or passed + failed == 0 else 0
 
 
 if __name__ == "__main__":
