@@ -57,7 +57,7 @@ $(BUILD)/reset.vvp: $(NETLIST) $(GATE_DIR)/htd_gate_reset_tb.sv | check-netlist
 	  > $(BUILD)/iverilog.log 2>&1 || (grep -v '^.*sorry: ifnone' $(BUILD)/iverilog.log | tail -40; exit 1)
 
 reset: check-netlist $(BUILD)/reset.vvp
-	vvp -n $(BUILD)/reset.vvp | tee $(BUILD)/reset.log
+	vvp -n $(BUILD)/reset.vvp | tee $(BUILD)/reset.log; exit $${PIPESTATUS[0]}
 	grep -q '^PASS gate_reset' $(BUILD)/reset.log
 
 clean:
