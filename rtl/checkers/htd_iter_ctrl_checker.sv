@@ -60,61 +60,63 @@ module htd_iter_ctrl_checker
   end
 
   // SEQUENCING
-  half_start_idle_a :
+  a_half_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_half_start |-> !half_running_q);
 
-  job_start_idle_a :
+  a_job_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_job_start |-> !half_running_q);
 
-  half_limit_a :
+  a_half_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_half_start |-> (ctrl_half_cfg.half <= half_count_t'({ctrl_job_cfg.desc.iter_m1, 1'b1})));
 
-  decide_once_a :
+  a_decide_once :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_regs_decide_valid |-> !decided_q);
 
   // The controller does not wait for the AGU setup, which ends before half 0 does.
-  interleaved_half_ready_a :
+  a_interleaved_half_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_half_start && ctrl_half_cfg.interleaved |-> agu_ctrl_ready);
 
-  no_half_after_decision_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_half_start && !ctrl_job_start |-> !decided_q);
+  a_no_half_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_half_start && !ctrl_job_start |-> !decided_q);
 
   // ABORT
   // A job is either decided or aborted, and its buffer record says which, so the
   // output unit finishes an abort-marked job ABORTED.
-  decide_not_aborted_a :
+  a_decide_not_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_regs_decide_valid |-> !regs_slot_abort[ctrl_regs_decide_slot]);
 
-  close_abort_flag_a :
+  a_close_abort_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_ext_close_valid |->
       (ctrl_ext_close_rec.aborted == regs_slot_abort[ctrl_ext_close_rec.slot]));
 
   // CONFIGURATION STABILITY
-  job_cfg_stable_a :
+  a_job_cfg_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (ctrl_job_cfg != $past(
       ctrl_job_cfg
   )) |-> ctrl_job_start);
 
-  half_cfg_stable_a :
+  a_half_cfg_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (ctrl_half_cfg != $past(
       ctrl_half_cfg
   )) |-> ctrl_half_start);
 
   // BUFFER OWNERSHIP
-  alloc_free_a :
+  a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_ext_alloc_valid |-> (ext_buf_state[ctrl_ext_alloc_buf] == HD_FREE));
 
-  close_decoding_a :
+  a_close_decoding :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_ext_close_valid |-> (ext_buf_state[ctrl_ext_close_buf] == HD_DECODE));
 
-  final_with_close_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_crc_final_valid |-> ctrl_ext_close_valid);
+  a_final_with_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_crc_final_valid |-> ctrl_ext_close_valid);
 
   // HAND-OVER
   logic take;
@@ -123,10 +125,10 @@ module htd_iter_ctrl_checker
 
   // The ring registers the entry of the loader's job slot one cycle ahead, so
   // the slot must not move into the take.
-  take_slot_stable_a :
+  a_take_slot_stable :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> $stable(loader_ctrl_job_slot));
 
-  take_next_cfg_a :
+  a_take_next_cfg :
   assert property (@(posedge clk) disable iff (!rst_n)
     take |=> ctrl_next_setup && (ctrl_next_cfg.slot == $past(
       loader_ctrl_job_slot
@@ -136,7 +138,7 @@ module htd_iter_ctrl_checker
 
   // While a taken job waits, its configuration agrees with the ring's entry
   // for its slot whenever the ring port shows that slot.
-  next_cfg_entry_a :
+  a_next_cfg_entry :
   assert property (@(posedge clk) disable iff (!rst_n) next_valid_q && ($past(
       loader_ctrl_job_slot
   ) == ctrl_next_cfg.slot) |-> (ctrl_next_cfg.desc == regs_ctrl_next.desc) &&
@@ -144,7 +146,7 @@ module htd_iter_ctrl_checker
       (ctrl_next_cfg.seg_len == regs_ctrl_next.geom.seg_len) &&
       (ctrl_next_cfg.last_step == regs_ctrl_next.geom.last_step));
 
-  handover_stable_a :
+  a_handover_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     (loader_ctrl_job_valid && !ctrl_loader_job_ready) |=>
       (loader_ctrl_job_valid && $stable(

@@ -343,3 +343,5 @@ module htd_llr_loader_checker
   assert property (@(posedge clk) disable iff (!rst_n) loader_siso_tail == $past(decoded_tail));
 
 endmodule
+
+// verilator lint_on UNUSEDSIGNAL
