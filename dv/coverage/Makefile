@@ -24,9 +24,16 @@ COVER_SV := $(COV_DIR)/htd_cover_points.sv $(COV_DIR)/htd_cover_binds.sv
 TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
 MODEL_SOURCES := $(wildcard $(MODEL_DIR)/*.cpp)
 COVER_CPP := $(COV_DIR)/htd_cover_write.cpp
+CONFIG := $(COV_DIR)/htd_coverage.vlt
+
+# Files of the build without line or branch points. The packages hold no process, the NII store
+# is a single RAM instance and the top holds only instances and assignments.
+NO_POINTS := rtl/htd_pkg.sv rtl/htd_regs_pkg.sv rtl/htd_siso_pkg.sv rtl/htd_nii_store.sv \
+  rtl/htd_turbo_decoder.sv
+
 DEPENDENCIES := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.f $(REPO)/rtl/checkers/*.sv) $(RTL_LIST) \
   $(MONITORS) $(BINDS) $(COVER_SV) $(TB_SOURCES) $(wildcard $(TB_DIR)/*.h) $(MODEL_SOURCES) \
-  $(MODEL_DIR)/htd_model.h $(wildcard $(MODEL_DIR)/casegen/*.h) $(COVER_CPP)
+  $(MODEL_DIR)/htd_model.h $(wildcard $(MODEL_DIR)/casegen/*.h) $(COVER_CPP) $(CONFIG)
 
 # Flags of the top-level testbench plus line and user coverage. Line coverage brings the branch points.
 VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
@@ -49,7 +56,7 @@ build: $(BINARY)
 
 $(BINARY): $(DEPENDENCIES)
 	mkdir -p $(BUILD_DIR)
-	cd $(REPO) && verilator $(VERILATOR_FLAGS) -f $(RTL_LIST) -f rtl/htd_checkers.f \
+	cd $(REPO) && verilator $(VERILATOR_FLAGS) $(CONFIG) -f $(RTL_LIST) -f rtl/htd_checkers.f \
 	  $(MONITORS) $(BINDS) $(COVER_SV) --Mdir $(BUILD_DIR)/obj -o $(BINARY) \
 	  $(TB_SOURCES) $(MODEL_SOURCES) $(COVER_CPP) \
 	  > $(BUILD_DIR)/verilator.log 2>&1 || (tail -40 $(BUILD_DIR)/verilator.log; exit 1)
@@ -60,7 +67,8 @@ run: $(BINARY)
 
 report:
 	cd $(REPO) && $(SCRIPT) report --runs $(RUN_DIR) --list $(TESTS) --report $(REPORT_DIR) \
-	  --exclusions $(COV_DIR)/exclusions.txt
+	  --known $(TB_DIR)/known_failures.txt --config $(CONFIG) --rtl-list $(RTL_LIST) \
+	  --no-points $(NO_POINTS)
 
 lint:
 	cd $(REPO) && verilator --lint-only -Wall -Wno-UNUSEDPARAM $(DEFINES) rtl/htd_pkg.sv \

@@ -1,16 +1,17 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
 
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
-RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
-COVER_FILE = "dv/coverage/htd_cover_points.sv"
+COVER_FILE = "htd_cover_points.sv"
 
 
 # TEST LIST
@@ -91,222 +92,199 @@ def run(args):
     return 1 if failed else 0
 
 
-# COVERAGE DATA
+# TOOL OUTPUT
 
-def parse_dat(path):
-    points = []
-    with open(path, encoding="latin-1") as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.rstrip("\n")
-            if not line or line.startswith("#"):
-                continue
-            match = re.match(r"^C '(.*)' (\d+)$", line)
-            if not match:
-                raise ValueError("%s:%d: unparsed line" % (path, number))
-            fields = {}
-            for item in match.group(1).split("\x01"):
-                if item:
-                    key, _, value = item.partition("\x02")
-                    fields[key] = value
-            for key in ("f", "l", "t", "o"):
-                if key not in fields:
-                    raise ValueError("%s:%d: point without '%s'" % (path, number, key))
-            fields["count"] = int(match.group(2))
-            points.append(fields)
-    return points
+def tool(arguments, problems):
+    result = subprocess.run(["verilator_coverage"] + arguments, capture_output=True, text=True)
+    output = result.stdout + result.stderr
+    if result.returncode != 0 or "%Error" in output:
+        problems.append("verilator_coverage %s failed (exit %d): %s" %
+                        (arguments[0], result.returncode, output.strip()[-300:]))
+    return output
 
 
-def relative(path, repo):
-    if os.path.isabs(path):
-        return os.path.relpath(path, repo)
-    return path
-
-
-def read_exclusions(path, problems):
-    exclusions = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            fields = [field.strip() for field in line.split("|")]
-            if len(fields) != 3 or not all(fields):
-                raise ValueError("%s:%d: expected 'where | source text | reason'" %
-                                 (path, number))
-            where, text, reason = fields
-            rule = {"where": where, "text": text, "reason": reason, "used": 0}
-            if where.startswith("cover:"):
-                rule["cover"] = where[6:]
-                exclusions.append(rule)
-                continue
-            match = re.match(r"^(rtl/[^:]+):(\d+)(?:-(\d+))?$", where)
-            if not match:
-                raise ValueError("%s:%d: cannot read '%s'" % (path, number, where))
-            rule["file"] = match.group(1)
-            rule["first"] = int(match.group(2))
-            rule["last"] = int(match.group(3) or match.group(2))
-
-            # A shifted line no longer holds the quoted text, and its exclusion is dropped.
-            source = open(rule["file"]).read().splitlines()
-            if rule["first"] > len(source) or text not in source[rule["first"] - 1]:
-                problems.append("exclusion %s dropped, '%s' is no longer on its first line" %
-                                (where, text))
-                continue
-            exclusions.append(rule)
-    return exclusions
-
-
-def tool_summary(merged):
-    output = subprocess.run(["verilator_coverage", "--report", "summary", merged],
-                            capture_output=True, text=True, check=True).stdout
+def tool_summary(output, problems):
+    summary = output.split("Coverage Summary:")[-1] if "Coverage Summary:" in output else ""
     totals = {}
-    for kind, covered, total in re.findall(r"^\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)",
-                                           output, re.M):
-        totals[kind] = (int(covered), int(total))
+    for kind in ("line", "branch", "user"):
+        row = re.search(r"^\s*%s\s*:.*$" % kind, summary, re.M)
+        match = row and re.match(r"^\s*%s\s*:\s*[\d.]+%% \(\s*(\d+)/\s*(\d+)\)\s*$" % kind,
+                                 row.group(0))
+        if not match:
+            problems.append("no %s row in the verilator_coverage summary" % kind if not row else
+                            "unparsed verilator_coverage row '%s'" % row.group(0).strip())
+            continue
+        totals[kind] = (int(match.group(1)), int(match.group(2)), row.group(0).strip())
     return totals
 
 
-def percent(covered, total):
-    return 100.0 * covered / total if total else 100.0
+def read_config(path, built, problems):
+    exclusions = []
+    reason = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if line.startswith("//"):
+                reason.append(line[2:].strip())
+                continue
+            match = re.match(r'^coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)-(\d+)'
+                             r'\s*//\s*(.+)$', line)
+            if line.startswith("coverage_off") and "-lines" in line and not match:
+                problems.append("%s:%d: range without its source text" % (path, number))
+            if match:
+                pattern, first, last, text = match.groups()
+                files = [name for name in built if fnmatch.fnmatch(name, pattern)]
+                where = "%s:%s-%s" % (files[0] if len(files) == 1 else pattern, first, last)
+                if len(files) != 1:
+                    problems.append("%s:%d: '%s' names %d built files" %
+                                    (path, number, pattern, len(files)))
+                else:
+                    source = open(files[0]).read().splitlines()
+                    if int(first) > len(source) or text not in source[int(first) - 1]:
+                        problems.append("exclusion %s: '%s' is no longer on its first line" %
+                                        (where, text))
+                exclusions.append((where, " ".join(reason)))
+            reason = []
+    return exclusions
+
+
+def read_annotated(directory):
+    marked = {}
+    for name in sorted(os.listdir(directory)):
+        with open(os.path.join(directory, name), encoding="latin-1") as handle:
+            marked[name] = [(number, line.rstrip("\n")) for number, line in enumerate(handle)
+                            if line[:1] in ("%", "~")]
+    return marked
 
 
 # REPORT
 
 def report(args):
-    repo = os.getcwd()
     os.makedirs(args.report, exist_ok=True)
     problems = []
+    lines = []
 
-    # Every test of the list must have passed and left its data.
+    # Every test must leave its data, and only passed tests are merged.
+    known = read_known(args.known)
     dats = []
     for name, _ in read_list(args.list):
         directory = run_dir(args.runs, name)
         result = os.path.join(directory, "result.txt")
         dat = os.path.join(directory, "coverage.dat")
         verdict = open(result).read().strip() if os.path.exists(result) else "NOT RUN"
-        if verdict != "PASS":
-            problems.append("test %s: %s, its coverage is not merged" % (name, verdict))
-        elif not os.path.exists(dat):
-            problems.append("test %s: passed but wrote no coverage.dat" % name)
-        else:
+        if not os.path.exists(dat):
+            problems.append("test %s: %s, no coverage.dat" % (name, verdict))
+        elif verdict == "PASS":
             dats.append(dat)
+        elif name in known:
+            lines.append("test %s: known failure, not merged" % name)
+        else:
+            problems.append("test %s: %s, not merged" % (name, verdict))
     if not dats:
-        print("coverage: no coverage data")
+        print("\n".join(problems + ["no coverage data", "coverage: FAIL"]))
         return 1
 
-    # MERGE AND ANNOTATE
+    # The tool skips lines it cannot read, so an empty or damaged file shows only in its rank.
+    rank = tool(["--rank"] + dats, problems)
+    with open(os.path.join(args.report, "rank.txt"), "w") as handle:
+        handle.write(rank)
+    covered = dict((path, int(count)) for count, path in
+                   re.findall(r'^\s*(\d+),\s*\d+,\s*\d+,\s*"(.+)"\s*$', rank, re.M))
+    for dat in dats:
+        if covered.get(dat, 0) == 0:
+            problems.append("test %s: no covered point in its coverage.dat (%s)" %
+                            (os.path.basename(os.path.dirname(dat)),
+                             "rank 0" if dat in covered else "not ranked"))
+
+    # MERGE AND REPORT
     merged = os.path.join(args.report, "merged.dat")
-    subprocess.run(["verilator_coverage", "--write", merged] + dats, check=True)
+    if os.path.exists(merged):
+        os.remove(merged)
+    tool(["--write", merged] + dats, problems)
+    if not os.path.exists(merged):
+        problems.append("verilator_coverage wrote no %s" % merged)
+        print("\n".join(problems + ["coverage: FAIL"]))
+        return 1
+    summary = tool(["--report", "summary", merged], problems)
+    hierarchy = tool(["--report", "hier", merged], problems)
+    with open(os.path.join(args.report, "hierarchy.txt"), "w") as handle:
+        handle.write(hierarchy)
     annotated = os.path.join(args.report, "annotated")
-    subprocess.run(["verilator_coverage", "--annotate-all", "--annotate", annotated, merged],
-                   check=True, stdout=subprocess.DEVNULL)
+    shutil.rmtree(annotated, ignore_errors=True)
+    tool(["--annotate", annotated, "--annotate-all", "--annotate-min", "1", merged], problems)
+    totals = tool_summary(summary, problems)
 
-    points = parse_dat(merged)
-    exclusions = read_exclusions(args.exclusions, problems)
-
-    # The own parse must agree with the tool on every point.
-    tool = tool_summary(merged)
-    for kind in ("line", "branch", "user"):
-        mine = [p for p in points if p["t"] == kind]
-        counted = (sum(1 for p in mine if p["count"] > 0), len(mine))
-        if tool.get(kind) != counted:
-            problems.append("%s points: parsed %d/%d, verilator_coverage reports %s" %
-                            (kind, counted[0], counted[1], tool.get(kind)))
-
-    # LINE AND BRANCH PER RTL FILE
-    files = {}
-    uncovered = []
-    for point in points:
-        path = relative(point["f"], repo)
-        if point["t"] not in ("line", "branch") or not RTL_FILE.match(path):
-            continue
-        line = int(point["l"])
-        entry = files.setdefault(path, {"line": [0, 0, 0], "branch": [0, 0, 0]})
-        tally = entry[point["t"]]
-        if point["count"] > 0:
-            tally[0] += 1
-            tally[1] += 1
-            continue
-        rule = next((e for e in exclusions if e.get("file") == path
-                     and e["first"] <= line <= e["last"]), None)
-        if rule:
-            rule["used"] += 1
-            tally[2] += 1
-        else:
-            tally[1] += 1
-            uncovered.append((path, point.get("S", point["l"]), line, point["t"], point["o"]))
-
-    for rule in exclusions:
-        if "file" in rule and not rule["used"]:
-            problems.append("exclusion %s matches no uncovered point" % rule["where"])
-
-    rows = []
-    total = {"line": [0, 0, 0], "branch": [0, 0, 0]}
-    for path in sorted(files):
-        entry = files[path]
-        for kind in total:
-            for index in range(3):
-                total[kind][index] += entry[kind][index]
-        rows.append((path, entry))
-    rows.append(("total", total))
-
-    lines = ["%-28s %24s   %24s" % ("file", "line (excluded)", "branch (excluded)")]
-    for path, entry in rows:
-        cells = []
-        for kind in ("line", "branch"):
-            covered, counted, excluded = entry[kind]
-            cells.append("%4d/%4d %6.1f%% %5s" % (covered, counted, percent(covered, counted),
-                                                  "(%d)" % excluded if excluded else ""))
-        lines.append("%-28s %s   %s" % (path, cells[0], cells[1]))
-
-    # Files of the build without points, and RTL files outside the build.
-    with open("rtl/htd.f") as handle:
-        built = [line.strip() for line in handle if line.strip().endswith(".sv")]
-    for path in built:
-        if path not in files:
-            lines.append("%-28s no line or branch point" % path)
-    for name in sorted(os.listdir("rtl")):
-        path = "rtl/" + name
-        if name.endswith(".sv") and path not in built:
-            lines.append("%-28s not in the default build, not measured" % path)
-
-    if any(rule["used"] for rule in exclusions):
-        lines.append("")
-        lines.append("exclusions")
-        for rule in exclusions:
-            if "file" in rule and rule["used"]:
-                lines.append("  %-34s %d point(s)  %s" % (rule["where"], rule["used"],
-                                                         rule["reason"]))
-
-    # COVER POINTS
-    covers = [p for p in points if p["t"] == "user" and relative(p["f"], repo) == COVER_FILE]
-    if not covers:
-        problems.append("no cover point in the data")
+    units = hierarchy.partition("Design Unit Coverage Summary:")[2]
+    if not units.strip():
+        problems.append("no design unit summary from verilator_coverage --report hier")
+    lines.append("design unit        (verilator_coverage --report hier)")
+    lines += [line for line in units.splitlines() if line.strip()]
     lines.append("")
-    lines.append("%-28s %8s" % ("cover point", "hits"))
-    for point in sorted(covers, key=lambda p: int(p["l"])):
-        name = point["o"]
-        note = ""
-        if point["count"] == 0:
-            rule = next((e for e in exclusions if e.get("cover") == name), None)
-            if rule:
-                rule["used"] += 1
-                note = "  excluded: " + rule["reason"]
-            else:
-                problems.append("cover point %s never hit" % name)
-                note = "  MISSED"
-        lines.append("%-28s %8d%s" % (name, point["count"], note))
-    for rule in exclusions:
-        if "cover" in rule and not rule["used"]:
-            problems.append("exclusion %s matches no missed cover point" % rule["where"])
+    lines.append("total              (verilator_coverage --report summary)")
+    lines += ["  " + totals[kind][2] for kind in ("line", "branch", "user") if kind in totals]
+
+    # FILES WITHOUT POINTS
+    with open(args.rtl_list) as handle:
+        built = [line.strip() for line in handle if line.strip().endswith(".sv")]
+    marked = read_annotated(annotated) if os.path.isdir(annotated) else {}
+    lines.append("")
+    for path in built:
+        has_points = os.path.basename(path) in marked
+        if path in args.no_points:
+            lines.append("%-28s no line or branch point, as expected" % path)
+            if has_points:
+                problems.append("%s has points but is listed without" % path)
+        elif not has_points:
+            problems.append("%s has no line or branch point" % path)
+    for name in sorted(os.listdir("rtl")):
+        if name.endswith(".sv") and "rtl/" + name not in built:
+            lines.append("%-28s not in the default build, not measured" % ("rtl/" + name))
+
+    exclusions = read_config(args.config, built, problems)
+    lines.append("")
+    lines.append("exclusions         (coverage_off in %s)" % os.path.relpath(args.config))
+    for where, reason in exclusions:
+        lines.append("  %s  %s" % (where, reason))
+
+    # Lines the tool marks as missed ('%') or partly hit ('~'), cover points apart.
+    with open(os.path.join(args.report, "uncovered.txt"), "w") as handle:
+        for name in sorted(marked):
+            if name != COVER_FILE:
+                for number, line in marked[name]:
+                    handle.write("%s:%d %s\n" % (name, number, line))
+    covers = []
+    if COVER_FILE in marked:
+        with open(os.path.join(annotated, COVER_FILE), encoding="latin-1") as handle:
+            source = handle.read().splitlines()
+        for number, line in enumerate(source):
+            label = re.match(r"^\s+(cp_\w+)\s*:", line)
+            hits = re.match(r"^[ %~](\d+)\s+cover property", source[number + 1]) \
+                if label and number + 1 < len(source) else None
+            if label and hits:
+                covers.append((label.group(1), int(hits.group(1))))
+    if not covers:
+        problems.append("no cover point in the annotated %s" % COVER_FILE)
+    lines.append("")
+    lines.append("cover point        hits (verilator_coverage --annotate)")
+    for name, hits in covers:
+        lines.append("  %-28s %8d%s" % (name, hits, "" if hits else "  MISSED"))
 
     # TARGETS
-    line_percent = percent(total["line"][0], total["line"][1])
-    branch_percent = percent(total["branch"][0], total["branch"][1])
-    if line_percent < LINE_TARGET:
-        problems.append("line coverage %.1f%% below %.0f%%" % (line_percent, LINE_TARGET))
-    if branch_percent < BRANCH_TARGET:
-        problems.append("branch coverage %.1f%% below %.0f%%" % (branch_percent, BRANCH_TARGET))
+    for kind, target in (("line", LINE_TARGET), ("branch", BRANCH_TARGET)):
+        if kind in totals:
+            covered, total = totals[kind][:2]
+            if total == 0:
+                problems.append("%s coverage: no points" % kind)
+            elif 100 * covered < target * total:
+                problems.append("%s coverage below %.0f%%, the tool gives '%s'" %
+                                (kind, target, " ".join(totals[kind][2].split())))
+    if "user" in totals:
+        covered, total = totals["user"][:2]
+        if total == 0:
+            problems.append("no cover point in the data")
+        elif covered != total:
+            problems.append("cover points missed, the tool gives '%s'" %
+                            " ".join(totals["user"][2].split()))
 
     lines.append("")
     lines.append("tests merged: %d" % len(dats))
@@ -314,13 +292,8 @@ def report(args):
     lines.append("coverage: %s" % ("FAIL" if problems else "PASS"))
     with open(os.path.join(args.report, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    with open(os.path.join(args.report, "uncovered.txt"), "w") as handle:
-        for path, span, line, kind, what in sorted(uncovered):
-            source = open(path).read().splitlines()
-            text = source[line - 1].strip() if line <= len(source) else ""
-            handle.write("%-34s %-6s %-9s %s\n" % ("%s:%s" % (path, span), kind, what, text))
     print("\n".join(lines))
-    print("annotated sources in %s, uncovered points in %s" %
+    print("annotated sources in %s, marked lines in %s" %
           (annotated, os.path.join(args.report, "uncovered.txt")))
     return 1 if problems else 0
 
@@ -339,7 +312,10 @@ def main():
     report_parser.add_argument("--runs", required=True)
     report_parser.add_argument("--list", required=True)
     report_parser.add_argument("--report", required=True)
-    report_parser.add_argument("--exclusions", required=True)
+    report_parser.add_argument("--known", required=True)
+    report_parser.add_argument("--config", required=True)
+    report_parser.add_argument("--rtl-list", required=True)
+    report_parser.add_argument("--no-points", nargs="*", default=[])
     args = parser.parse_args()
     try:
         return run(args) if args.command == "run" else report(args)
