@@ -832,17 +832,24 @@ halves divided by two, rounded up.
 Coverage measurement
 --------------------
 
-``make -C dv/coverage coverage`` builds the top-level testbench into
-``build/coverage`` with the flags of ``dv/tb/Makefile`` plus
-``--coverage-line --coverage-user``. Toggle coverage is off. Each test of
+``make coverage`` builds the top-level testbench into ``build/coverage``
+with the flags of ``dv/tb/Makefile`` plus ``--coverage-line
+--coverage-user`` and the Verilator configuration file
+``dv/coverage/htd_coverage.vlt``. Toggle coverage is off. Each test of
 ``dv/tb/tests.txt`` runs in its own directory and writes its own
 ``coverage.dat``. The runs are merged with ``verilator_coverage --write``,
-annotated with ``verilator_coverage --annotate-all`` and summarised by
-``dv/coverage/htd_coverage.py``. The results are in ``build/coverage/report``:
+and every figure is taken from ``verilator_coverage`` itself
+(``--report summary``, ``--report hier``, ``--annotate`` and ``--rank``).
+``dv/coverage/htd_coverage.py`` only runs the tool, reads the rows it prints
+and compares them with the targets. The results are in
+``build/coverage/report``:
 
-- ``summary.txt`` holds the table per file, the exclusions used and the
-  cover point hits
-- ``uncovered.txt`` lists every uncovered point with its source line
+- ``summary.txt`` holds the design unit summary, the totals, the exclusions
+  and the cover point hits
+- ``hierarchy.txt`` holds the summary per instance
+- ``rank.txt`` holds the points each test covers
+- ``uncovered.txt`` lists the lines that the annotation marks as missed
+  (``%``) or partly hit (``~``)
 - ``annotated`` holds the annotated sources
 - ``merged.dat`` is the merged data
 
@@ -854,22 +861,30 @@ writes the data from a ``final`` block through the DPI function
 Verilator reports line points (statement blocks, case items and ``if`` arms)
 and branch points (both arms of every ``if`` and ``?:``). A figure is points
 hit over points counted, and each parameter set of a module counts on its
-own, as in ``verilator_coverage --report summary``. The figures cover the
-files of ``rtl/htd.f`` only, so checkers, monitors and the cover module are
-left out.
+own, as in ``verilator_coverage --report summary``. The configuration file
+turns coverage off in the checkers, the monitors and the cover module, so
+the line and branch figures cover the files of ``rtl/htd.f`` only. The cover
+module keeps its ``cover property`` points, which ``coverage_off`` leaves in
+place.
 
 The target fails when:
 
-- line or branch coverage over all files is below 90 %
-- a cover point is never hit
-- a test fails or leaves no ``coverage.dat``
-- the parsed totals disagree with ``verilator_coverage --report summary``
-- an exclusion matches no uncovered point
+- the ``line`` or ``branch`` row of ``--report summary`` is below 90 % or
+  counts no points
+- the ``user`` row (the cover points) is below 100 % or counts no points
+- ``verilator_coverage`` fails, or a summary row is missing or cannot be read
+- a test fails and is not in ``dv/tb/known_failures.txt``
+- a test leaves no ``coverage.dat``, or one in which ``--rank`` finds no
+  covered point
+- a file of ``rtl/htd.f`` has no line or branch point and is not listed in
+  ``NO_POINTS`` of ``dv/coverage/Makefile``, or a listed file has points
+- the source text of an exclusion is no longer on its first line
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, one region per line
-as ``file:first-last | source text | reason``. Only uncovered points in the
-region are removed. An exclusion whose source text is no longer on its first
-line is dropped and fails the run, so a shifted line number is caught.
+Exclusions are ``coverage_off -file ... -lines first-last`` entries in
+``dv/coverage/htd_coverage.vlt``. Each has its reason in the comment above
+it and the source text of its first line at the end of the line. Verilator
+removes every point of the range. An exclusion whose source text is no
+longer on its first line fails the run, so a shifted line number is caught.
 
 The measurement has these limits:
 
@@ -879,8 +894,8 @@ The measurement has these limits:
   is higher than the count of the fall-through path.
 - Package functions carry no points, so ``htd_pkg::select_log2p`` is seen
   only through the ``cp_parallel_*`` points.
-- ``htd_llr_loader`` and ``htd_turbo_decoder`` hold only instances and
-  assignments and have no points.
+- ``htd_nii_store`` holds only a RAM instance and ``htd_turbo_decoder`` only
+  instances and assignments, so they have no points.
 - ``htd_ram_macro_1r1w`` and ``htd_ram_macro_1rw`` are built only with
   ``HTD_ASAP7_MACROS`` and are not measured.
 - The unit testbench runs are not merged.
@@ -888,9 +903,10 @@ The measurement has these limits:
 Results
 -------
 
-The figures below were measured by ``make -C dv/coverage coverage`` in the
-default build (S=16, W=32, LLR_WIDTH=6) over the 83 tests of
-``dv/tb/tests.txt``. Files not listed are at 100 % line and branch coverage.
+The figures below were measured by ``make coverage`` in the default build
+(S=16, W=32, LLR_WIDTH=6) over the 83 tests of ``dv/tb/tests.txt``, as
+``verilator_coverage`` prints them. Files not listed are at 100 % line and
+branch coverage.
 
 .. list-table::
    :header-rows: 1
