@@ -339,7 +339,11 @@ Abort and reset
        a later job's packet. A tag stays reserved until its own stale packet
        is dropped, and no stale packet is placed.
    * - ``reset_mid_traffic``
-     - Reset with jobs in flight, every register back to its reset value
+     - Reset while one job decodes, the next one's packet is partly loaded
+       with beats pending, and two jobs wait behind them. The test fails
+       unless that holds at the reset. Every register then reads its reset
+       value, the write-only ones read zero, a ``COMPLETION`` read finds the
+       FIFO empty, and a new stream decodes exactly.
    * - ``reset_first_cycle``
      - Access in the first cycle after reset, input waiting through reset
    * - ``reset_clears_state``

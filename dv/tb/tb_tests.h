@@ -32,6 +32,7 @@ constexpr int kAcqLen = 8;
 
 // COMMON STEPS
 void begin(Env& env);
+Env::PollMode default_poll_mode(Env& env);  // +poll, else by seed
 Descriptor make_desc(Env& env, int k, int tag);
 JobPtr awgn_job(Env& env, const Descriptor& desc, double ebn0_db);
 JobPtr saturated_job(Env& env, const Descriptor& desc, bool zero_data = false);

@@ -4,14 +4,17 @@
 
 namespace tb {
 
+Env::PollMode default_poll_mode(Env& env) {
+  const std::string mode = env.plusarg_str("poll", "");
+  if (mode == "level") return Env::PollMode::Level;
+  if (mode == "status") return Env::PollMode::Status;
+  if (mode == "irq") return Env::PollMode::Irq;
+  return Env::PollMode(env.seed() % 3);
+}
+
 void begin(Env& env) {
   env.reset();
-  const std::string mode = env.plusarg_str("poll", "");
-  Env::PollMode poll = Env::PollMode(env.seed() % 3);
-  if (mode == "level") poll = Env::PollMode::Level;
-  if (mode == "status") poll = Env::PollMode::Status;
-  if (mode == "irq") poll = Env::PollMode::Irq;
-  env.set_poll_mode(poll);
+  env.set_poll_mode(default_poll_mode(env));
   env.set_apb_idle_gaps(int(env.plusarg_int("apb_gaps", 0)));
 }
 

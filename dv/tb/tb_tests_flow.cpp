@@ -452,22 +452,130 @@ HTD_TEST(abort_no_match, 200000) {
   check_sticky(env, STATUS_ABORT_NO_MATCH, false, "ABORT_NO_MATCH after clear");
 }
 
+namespace {
+
+uint32_t config_value() {
+  return uint32_t(kNumSiso & 0x1F) | (uint32_t(kWindowLen & 0xFF) << 8) |
+         (uint32_t(kLlrWidth & 0xF) << 16) | (uint32_t(kSlots & 0x1F) << 24);
+}
+
+// Every register against the Reset column of the register map, reads of write-only registers
+// included. STAT_CYCLES counts from the internal reset release.
+void check_reset_values(Env& env, uint64_t release) {
+  struct ResetValue {
+    uint32_t address;
+    const char* name;
+    uint32_t value;
+  };
+  const ResetValue registers[] = {
+      {REG_ID, "ID", kIdValue},
+      {REG_CONFIG, "CONFIG", config_value()},
+      {REG_STATUS, "STATUS", 0},
+      {REG_IRQ_ENABLE, "IRQ_ENABLE", 0},
+      {REG_DESC_K, "DESC_K", 0},
+      {REG_DESC_F, "DESC_F", 0},
+      {REG_DESC_CRC, "DESC_CRC", 0},
+      {REG_DESC_PUSH, "DESC_PUSH", 0},
+      {REG_LEVEL, "LEVEL", 0},
+      {REG_ABORT, "ABORT", 0},
+      {REG_STAT_JOBS_OK, "STAT_JOBS_OK", 0},
+      {REG_STAT_JOBS_REJECTED, "STAT_JOBS_REJECTED", 0},
+      {REG_STAT_JOBS_ABORTED, "STAT_JOBS_ABORTED", 0},
+      {REG_STAT_JOBS_INPUT_ERROR, "STAT_JOBS_INPUT_ERROR", 0},
+      {REG_STAT_CRC_PASS, "STAT_CRC_PASS", 0},
+      {REG_STAT_HALVES, "STAT_HALVES", 0},
+      {REG_STAT_SISO_BUSY, "STAT_SISO_BUSY", 0},
+      {REG_STAT_CLEAR, "STAT_CLEAR", 0},
+  };
+  for (const ResetValue& reg : registers) {
+    const uint32_t value = env.apb_read_expect(reg.address);
+    if (value != reg.value) {
+      env.error(std::string(reg.name) + " reads " + hex(value) + " after reset, expected " +
+                hex(reg.value));
+    }
+  }
+
+  const Env::ApbResult cycles = env.apb_read(REG_STAT_CYCLES);
+  const int64_t offset = int64_t(cycles.data) - int64_t(cycles.cycle - release);
+  env.check(!cycles.error && offset >= -4 && offset <= 4,
+            "STAT_CYCLES " + std::to_string(cycles.data) + " read " +
+                std::to_string(cycles.cycle - release) + " cycles after reset");
+
+  // the completion FIFO is empty, so the pop is refused and sets COMP_EMPTY alone
+  env.apb_read_expect(REG_COMPLETION, true);
+  const uint32_t status = env.apb_read_expect(REG_STATUS);
+  if (status != STATUS_COMP_EMPTY) {
+    env.error("STATUS reads " + hex(status) + " after an empty COMPLETION pop, expected " +
+              hex(STATUS_COMP_EMPTY));
+  }
+  env.apb_write_expect(REG_STATUS, STATUS_COMP_EMPTY, false);
+}
+
+}  // namespace
+
+// The reset lands while one job decodes, the next one's packet is partly loaded with beats still
+// pending, two more jobs wait behind them, and the statistics, ABORT_NO_MATCH and the staging
+// registers are set.
 HTD_TEST(reset_mid_traffic, 400000) {
   begin(env);
   env.set_output_ready(0.7);
-  good_jobs(env, 6, 0);
-  env.run(env.random_int(2000, 9000));
+  static const int decoding_sizes[] = {2048, 4096, 6144};
+  static const int loading_sizes[] = {1024, 2048, 4096, 6144};
+  std::vector<JobPtr> jobs = {small_job(env, 0), small_job(env, 1)};
+  Descriptor desc = make_desc(env, decoding_sizes[env.random_int(0, 2)], 2);
+  desc.iter_m1 = env.random_int(3, 5);
+  const JobPtr decoding = awgn_job(env, desc, 1.0);
+  desc = make_desc(env, loading_sizes[env.random_int(0, 3)], 3);
+  desc.iter_m1 = env.random_int(0, 3);
+  const JobPtr loading = awgn_job(env, desc, 1.0);
+  jobs.push_back(decoding);
+  jobs.push_back(loading);
+  jobs.push_back(small_job(env, 4));
+  jobs.push_back(small_job(env, 5));
+
+  env.abort(99);
+  const uint64_t beats_before = env.beats_accepted();
+  uint64_t beats_ahead = 0;
+  for (size_t i = 0; i < 3; ++i) beats_ahead += uint64_t(packet_beats(jobs[i]->desc));
+  const uint64_t loading_total = uint64_t(packet_beats(loading->desc));
+  const uint64_t target = uint64_t(env.random_int(int(loading_total / 8), int(loading_total / 2)));
+  auto loaded_beats = [&] {
+    const uint64_t taken = env.beats_accepted() - beats_before;
+    return taken > beats_ahead ? taken - beats_ahead : 0;
+  };
+  auto mid_decode = [&] {
+    return decoding->decode_started && !decoding->completed &&
+           decoding->halves_done < decoding->model.halves;
+  };
+  submit_stream(env, jobs);
+  env.run_until(
+      [&] {
+        return (loaded_beats() >= target && mid_decode()) || loaded_beats() >= loading_total;
+      },
+      200000, "a decode beside a load");
+
+  // Three beats taken mean that the sop beat has left the two-entry input buffer, so the job loads.
+  const uint64_t loaded = loaded_beats();
+  const std::string state =
+      "job " + std::to_string(decoding->id) + " (K " + std::to_string(decoding->desc.k) + ") " +
+      (mid_decode() ? "decoding" : "not decoding") + " after " +
+      std::to_string(decoding->halves_done) + " of " + std::to_string(decoding->model.halves) +
+      " halves, " + std::to_string(loaded) + " of " + std::to_string(loading_total) +
+      " beats of job " + std::to_string(loading->id) + " (K " + std::to_string(loading->desc.k) +
+      ") taken, " + std::to_string(env.input_pending()) + " beats pending, " +
+      std::to_string(env.outstanding()) + " jobs outstanding";
+  if (!mid_decode() || loaded < 3 || loaded >= loading_total || env.input_pending() == 0) {
+    throw TestFailure("no work in flight at the reset, " + state);
+  }
+  env.note("reset in cycle " + std::to_string(env.cycle()) + " with " + state);
+
   env.clear_input();
   env.reset(3);
-  env.check(env.apb_read_expect(REG_LEVEL) == 0, "LEVEL not zero after reset");
-  env.check(env.apb_read_expect(REG_STATUS) == 0, "STATUS not zero after reset");
-  env.check(env.apb_read_expect(REG_DESC_K) == 0, "DESC_K not zero after reset");
-  env.check(env.apb_read_expect(REG_DESC_F) == 0, "DESC_F not zero after reset");
-  env.check(env.apb_read_expect(REG_DESC_CRC) == 0, "DESC_CRC not zero after reset");
-  env.check(env.apb_read_expect(REG_IRQ_ENABLE) == 0, "IRQ_ENABLE not zero after reset");
-  env.check(env.apb_read_expect(REG_STAT_JOBS_OK) == 0, "STAT_JOBS_OK not zero after reset");
-  env.check(env.apb_read_expect(REG_STAT_HALVES) == 0, "STAT_HALVES not zero after reset");
-  begin(env);
+  const uint64_t release = env.cycle();
+  env.check(!env.irq(), "irq high after reset");
+  check_reset_values(env, release);
+
+  env.set_poll_mode(default_poll_mode(env));
   good_jobs(env, 4, 0);
   env.finish();
 }
