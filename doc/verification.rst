@@ -296,8 +296,10 @@ Abort and reset
      - The same with a second job of the tag, which completes ABORTED from the
        decision cycle on, with ``ABORT_NO_MATCH`` clear throughout
    * - ``abort_at_last_write``
-     - Abort reaching the controller in the cycle of a half's last
-       write-back, reported with that half completed
+     - Abort written one cycle before and in the cycle of the last
+       write-back of a K=40 job's final half, so it reaches the controller in
+       the cycle of the write-back or one cycle later. Each write must land
+       in its cycle, and the job completes ABORTED with both halves counted.
    * - ``abort_at_input_error``
      - Abort written from two cycles before to four cycles after the cycle N
        that takes a later job's ``sop`` beat, with one and with two queued

@@ -221,9 +221,10 @@ HTD_TEST(abort_at_decision_same_tag, 200000) {
 
 // ABORT AT THE LAST WRITE-BACK OF A HALF
 
-// The abort becomes visible to the controller in the cycle of the last write-back of half 1,
-// which the flush one cycle later no longer stops, and one cycle later. Either way both halves
-// have written every position, and the ABORTED completion must count them.
+// The controller sees an abort in the cycle after its write. The write is placed one cycle before
+// the last write-back of half 1 and in its cycle, so the abort reaches the controller in the cycle
+// of that write-back, which the flush one cycle later no longer stops, and one cycle later. Both
+// writes precede the decision, so the job completes ABORTED and must count both halves.
 HTD_TEST(abort_at_last_write, 200000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
@@ -239,14 +240,23 @@ HTD_TEST(abort_at_last_write, 200000) {
     env.set_hook(nullptr);
     wait_completions(env, 1, "the completion of tag " + std::to_string(job->desc.tag));
     env.pop_completion();
-    const std::string where = "tag " + std::to_string(job->desc.tag) + ", abort access " +
-                              std::to_string(abort.offset()) +
-                              " cycles after the last write-back: ";
+    const long offset = abort.offset();
+    const std::string where =
+        "tag " + std::to_string(job->desc.tag) + ", abort access " +
+        (offset == -1000 ? std::string("before the last write-back")
+                         : std::to_string(offset) + " cycles after the last write-back") +
+        ": ";
     env.note(where + job->completion.str() + ", " + std::to_string(job->halves_done) +
              " halves fully written");
-    if (job->completion.halves != job->halves_done) {
+    if (offset != delay - 1) {
+      env.error(where + "the abort was meant for " + std::to_string(delay - 1) +
+                " cycles after the last write-back");
+    }
+    const int halves = 2 * (job->desc.iter_m1 + 1);
+    if (job->halves_done != halves || job->completion.halves != halves) {
       faults.push_back(where + "reports " + std::to_string(job->completion.halves) + " halves, " +
-                       std::to_string(job->halves_done) + " were fully written");
+                       std::to_string(job->halves_done) + " were fully written, expected " +
+                       std::to_string(halves));
     }
   }
   env.set_polling(true);
