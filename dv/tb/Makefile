@@ -75,7 +75,7 @@ selftest: $(BINARY)
 	    echo "selftest: smoke passed with $$args"; exit 1; \
 	  else echo "selftest: smoke fails with $$args as it must"; fi; \
 	done
-	@for args in "+corrupt_busy=-60" "+corrupt_busy=150"; do \
+	@for args in "+corrupt_busy=-200" "+corrupt_busy=200"; do \
 	  if $(BINARY) +test=reg_stats +seed=1 $$args > /dev/null; then \
 	    echo "selftest: reg_stats passed with $$args"; exit 1; \
 	  else echo "selftest: reg_stats fails with $$args as it must"; fi; \

@@ -1376,8 +1376,10 @@ void Env::observe_statistics(const ApbOp& op, const ApbResult& result) {
     BusyRead read;
     read.start = busy_window_start_;
     read.end = result.cycle - 2;
-    // testbench self-check: a count off by more than the bounds allow must fail
-    read.counter = result.data + uint32_t(plusarg_int("corrupt_busy", 0));
+    // Testbench self-check. Only reads that counted busy cycles are corrupted, so that the bounds
+    // must reject a wrong count taken over real decoding rather than over an idle window.
+    read.counter = result.data;
+    if (result.data != 0) read.counter += uint32_t(plusarg_int("corrupt_busy", 0));
     busy_reads_.push_back(read);
   }
   // runs that no window can reach any more
