@@ -274,9 +274,12 @@ Abort and reset
    * - ``abort_queued``
      - Abort of a queued job
    * - ``abort_loading``
-     - Abort while the packet loads, rest of the packet dropped
+     - Abort while the packet loads. The rest of the packet is dropped
+       without ``UNKNOWN_PACKET``, and the later jobs decode exactly.
    * - ``abort_loading_stream``
-     - Abort at seven points of a packet that streams without gaps
+     - Abort at seven points of a packet that streams without gaps, each
+       after the third beat is taken, so the job is loading or loaded.
+       ``UNKNOWN_PACKET`` stays clear after every abort.
    * - ``abort_loaded``
      - Abort of a loaded job waiting to decode
    * - ``abort_decoding``
@@ -325,8 +328,10 @@ Abort and reset
      - Abort of a job loaded behind a decoding one, swept over every cycle
        from three before its tail beat to 40 after the decision ahead, in
        both orders of K=40 and K=1024, and on an idle engine to 40 cycles
-       after the job's start. The job completes ABORTED without
-       ``ABORT_NO_MATCH``, and the jobs before and after it decode exactly.
+       after the job's start. Every abort follows the third beat of the
+       job's packet, so the job is loading or later. The job completes
+       ABORTED without ``ABORT_NO_MATCH`` or ``UNKNOWN_PACKET``, and the jobs
+       before and after it decode exactly.
    * - ``acq_abort_flush``
      - Aborts in every cycle of half 2 and around the end of half 3 of a job
        whose lanes hold two full windows and a last window of one to three

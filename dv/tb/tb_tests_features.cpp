@@ -289,19 +289,35 @@ HTD_TEST(abort_loading_stream, 300000) {
     env.push(next);
     const uint64_t start = env.beats_accepted();
     uint64_t abort_beats = 0;
+    uint64_t taken = 0;         // up to the cycle before
+    uint64_t taken_before = 0;  // up to the cycle before the access
     bool posted = false;
     env.set_hook([&] {
       if (!posted && env.beats_accepted() >= start + uint64_t(cut)) {
         posted = true;
-        env.apb_post(true, REG_ABORT, uint32_t(victim->desc.tag), 0xF,
-                     [&](const Env::ApbResult&) { abort_beats = env.beats_accepted() - start; });
+        env.apb_post(true, REG_ABORT, uint32_t(victim->desc.tag), 0xF, [&](const Env::ApbResult&) {
+          abort_beats = env.beats_accepted() - start;
+          taken_before = taken;
+        });
       }
+      taken = env.beats_accepted() - start;
     });
     env.send_packet(victim);
     env.send_packet(next);
     env.drain();
     env.set_hook(nullptr);
-    env.note("abort after " + std::to_string(cut) + " beats landed after " + std::to_string(abort_beats));
+    const std::string where =
+        "abort after " + std::to_string(cut) + " beats landed after " + std::to_string(abort_beats);
+    env.note(where);
+
+    // A third beat is taken only after the sop beat has left the two-entry input buffer, so the
+    // job was no longer queued when the abort came.
+    env.check(taken_before >= 3, where + ", before the packet was placed");
+    const uint32_t status = env.apb_read_expect(REG_STATUS);
+    if (status & STATUS_UNKNOWN_PACKET) {
+      env.error(where + ": STATUS " + hex(status) + " has UNKNOWN_PACKET");
+      env.apb_write_expect(REG_STATUS, STATUS_UNKNOWN_PACKET, false);
+    }
   }
   good_jobs(env, 2, tag);
   env.finish();

@@ -369,6 +369,8 @@ HTD_TEST(abort_loading, 200000) {
   env.send_beats(LlrPacket(packet.begin() + cut, packet.end()));
   good_jobs(env, 3, 21);
   env.finish();
+  check_sticky(env, STATUS_UNKNOWN_PACKET, false,
+               "UNKNOWN_PACKET after the rest of an aborted packet");
 }
 
 HTD_TEST(abort_loaded, 200000) {

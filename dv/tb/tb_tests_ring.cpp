@@ -114,7 +114,8 @@ struct TakeCase {
 
 struct TakeScene {
   JobPtr ahead, next, after;
-  uint64_t anchor = 0;  // cycle in which the packet of `next` is queued
+  uint64_t anchor = 0;        // cycle in which the packet of `next` is queued
+  uint64_t anchor_beats = 0;  // input beats taken by then
 };
 
 // Cycles from the anchor, and the lag that puts the tail beat of `next` a lead before the event
@@ -137,6 +138,7 @@ TakeScene stage_take(Env& env, const TakeCase& take, int lag, int& tag) {
   env.push(scene.after);
   auto queue_packets = [&env, &scene] {
     scene.anchor = env.cycle();
+    scene.anchor_beats = env.beats_accepted();
     env.send_packet(scene.next);
     env.send_packet(scene.after);
   };
@@ -230,7 +232,8 @@ const TakeCase kResetCase = {"K=40 behind K=1024", 1024, 1, 40, 2, 256};
 // A job whose packet has loaded waits behind a decoding job, or arrives on an idle engine, and is
 // aborted by a write swept over every cycle from three before its tail beat to 40 after the
 // decision of the job ahead, or after its own start. The take falls in that window. The job
-// completes ABORTED, ABORT_NO_MATCH stays clear, and the jobs before and after it decode exactly.
+// completes ABORTED, ABORT_NO_MATCH and UNKNOWN_PACKET stay clear, and the jobs before and after
+// it decode exactly.
 HTD_TEST(abort_next_at_take, 3000000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
@@ -242,7 +245,6 @@ HTD_TEST(abort_next_at_take, 3000000) {
     const TakeTiming timing = calibrate_take(env, take, kLead, tag);
     const long last = timing.event - timing.tail + kAfterEvent;
     TakeOffsets offsets;
-    std::set<long> dropped_rest;   // UNKNOWN_PACKET seen
     std::set<long> started_after;  // aborted ahead of the event and still started
     for (long offset = -3; offset <= last; ++offset) {
       if (!take.ahead_k) {
@@ -253,23 +255,34 @@ HTD_TEST(abort_next_at_take, 3000000) {
       const uint64_t access = scene.anchor + uint64_t(timing.tail + offset);
       run_to_access(env, access, "ABORT write");
       expect_abort(scene.next, true);
+      uint64_t taken_before = 0;
+      env.set_hook([&] {
+        if (env.cycle() + 1 == access) taken_before = env.beats_accepted() - scene.anchor_beats;
+      });
       env.abort(scene.next->desc.tag);
+      env.set_hook(nullptr);
       check_landed(env, access, "ABORT write");
       settle(env);
+      const std::string where = std::string(take.name) + ", abort " + std::to_string(offset) +
+                                " cycles after the tail beat: ";
+
+      // A third beat is taken only after the sop beat has left the two-entry input buffer, so the
+      // job was loading or later when the abort came and no stale packet can follow.
+      if (taken_before < 3) {
+        env.error(where + "only " + std::to_string(taken_before) +
+                  " beats taken before the access");
+      }
       if (offsets.add(scene, timing, access) < 0 && scene.next->decode_started) {
         started_after.insert(offset);
       }
       const uint32_t sticky = sticky_bits(env);
-      if (sticky & STATUS_ABORT_NO_MATCH) {
-        env.error(std::string(take.name) + ", abort " + std::to_string(offset) +
-                  " cycles after the tail beat: ABORT_NO_MATCH set");
-      }
-      if (sticky & STATUS_UNKNOWN_PACKET) dropped_rest.insert(offset);
+      if (sticky & STATUS_ABORT_NO_MATCH) env.error(where + "ABORT_NO_MATCH set");
+      if (sticky & STATUS_UNKNOWN_PACKET) env.error(where + "UNKNOWN_PACKET set");
       if (sticky) env.apb_write_expect(REG_STATUS, sticky, false);
     }
     env.note(std::string(take.name) + ": aborts " + offsets.text() + ", lag " +
-             std::to_string(timing.lag) + ", UNKNOWN_PACKET after aborts " + span(dropped_rest) +
-             ", started after aborts " + span(started_after) + " cycles after the tail beat");
+             std::to_string(timing.lag) + ", started after aborts " + span(started_after) +
+             " cycles after the tail beat");
     offsets.check(env, take.name);
   }
   env.set_polling(true);
