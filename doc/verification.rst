@@ -274,9 +274,12 @@ Abort and reset
    * - ``abort_queued``
      - Abort of a queued job
    * - ``abort_loading``
-     - Abort while the packet loads, rest of the packet dropped
+     - Abort while the packet loads. The rest of the packet is dropped
+       without ``UNKNOWN_PACKET``, and the later jobs decode exactly.
    * - ``abort_loading_stream``
-     - Abort at seven points of a packet that streams without gaps
+     - Abort at seven points of a packet that streams without gaps, each
+       after the third beat is taken, so the job is loading or loaded.
+       ``UNKNOWN_PACKET`` stays clear after every abort.
    * - ``abort_loaded``
      - Abort of a loaded job waiting to decode
    * - ``abort_decoding``
@@ -296,8 +299,10 @@ Abort and reset
      - The same with a second job of the tag, which completes ABORTED from the
        decision cycle on, with ``ABORT_NO_MATCH`` clear throughout
    * - ``abort_at_last_write``
-     - Abort reaching the controller in the cycle of a half's last
-       write-back, reported with that half completed
+     - Abort written one cycle before and in the cycle of the last
+       write-back of a K=40 job's final half, so it reaches the controller in
+       the cycle of the write-back or one cycle later. Each write must land
+       in its cycle, and the job completes ABORTED with both halves counted.
    * - ``abort_at_input_error``
      - Abort written from two cycles before to four cycles after the cycle N
        that takes a later job's ``sop`` beat, with one and with two queued
@@ -323,8 +328,10 @@ Abort and reset
      - Abort of a job loaded behind a decoding one, swept over every cycle
        from three before its tail beat to 40 after the decision ahead, in
        both orders of K=40 and K=1024, and on an idle engine to 40 cycles
-       after the job's start. The job completes ABORTED without
-       ``ABORT_NO_MATCH``, and the jobs before and after it decode exactly.
+       after the job's start. Every abort follows the third beat of the
+       job's packet, so the job is loading or later. The job completes
+       ABORTED without ``ABORT_NO_MATCH`` or ``UNKNOWN_PACKET``, and the jobs
+       before and after it decode exactly.
    * - ``acq_abort_flush``
      - Aborts in every cycle of half 2 and around the end of half 3 of a job
        whose lanes hold two full windows and a last window of one to three
@@ -339,7 +346,11 @@ Abort and reset
        a later job's packet. A tag stays reserved until its own stale packet
        is dropped, and no stale packet is placed.
    * - ``reset_mid_traffic``
-     - Reset with jobs in flight, every register back to its reset value
+     - Reset while one job decodes, the next one's packet is partly loaded
+       with beats pending, and two jobs wait behind them. The test fails
+       unless that holds at the reset. Every register then reads its reset
+       value, the write-only ones read zero, a ``COMPLETION`` read finds the
+       FIFO empty, and a new stream decodes exactly.
    * - ``reset_first_cycle``
      - Access in the first cycle after reset, input waiting through reset
    * - ``reset_clears_state``
