@@ -482,6 +482,10 @@ Where requests meet
   one cycle, the tag stays reserved.
 - A push in the cycle in which its tag becomes reserved or free sees the
   reservations as they were at the start of the cycle.
+- A loaded job whose abort write has its access cycle in the cycle before
+  the job's start may still start. It is then flushed in the cycle after its
+  start, before any extrinsic write-back, and completes ABORTED with zero
+  halves, as a loaded job aborted earlier does. No port shows the difference.
 
 A job aborted while queued has not started loading, but its packet may still
 be on its way. We reserve its tag so that this stale packet cannot load
