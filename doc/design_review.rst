@@ -355,8 +355,11 @@ first two rows are faults, and the others are cases found sound.
    * - Reset in the cycle of a take with the new handover valid flop outside
        the reset. A 1 after reset takes a job that does not exist.
      - Hang, data corruption
-     - Every new control flop of the loader and the controller is reset. Only
-       the read-port data registers have no reset.
+     - Every new control flop of the loader and the controller is reset. The
+       data registers have no reset: the read ports of the ring, the
+       controller's copy of the next entry (``next_entry_q``) and the loader's
+       tail register (``loader_siso_tail``). Each is written before it is
+       used.
      - ``reset_at_take``, ``make gate-reset``
    * - K=6144 at S=4. The geometry at push must cap P at the build's SISO
        count and size M and the last step for it.

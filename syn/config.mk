@@ -71,9 +71,9 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# The controller and the shared part of the extrinsic memory have few cells and many pins, and
-# the extrinsic RAM has six macros in little logic, so their die is sized for the pins or the
-# macros (1,677 and 3,141 pins need a perimeter of 161 um and 302 um).
+# The shared part of the extrinsic memory has few cells and many pins, and the extrinsic RAM has
+# six macros in little logic, so their die is sized for the pins or the macros (3,141 pins need a
+# perimeter of 302 um). The controller, with 548 pins on 2,354 cells, is laid out at 20%.
 ifeq ($(BLOCK),htd_iter_ctrl)
 export CORE_UTILIZATION = 20
 endif
