@@ -36,7 +36,14 @@ top.
      - +125.4
 
 Synthesis of the S=16 build peaked at 3.9 GiB of memory and took 60 minutes
-on a machine shared with other runs.
+on a machine shared with other runs. The S=4 build took 16 minutes and
+1.5 GiB.
+
+The timing step also runs OpenSTA's ``check_setup`` for unconstrained
+endpoints, unclocked registers, multiple clocks, combinational loops and
+generated clocks, and the report fails on any problem it lists. It was clean
+at S=4. The S=16 figures are from a run without this check, which has not
+been repeated.
 
 Cells, flops and macros per unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -157,10 +164,12 @@ corners. The blocks are the top-level units, the SISO array as one
 extrinsic RAMs of ``htd_ext_mem`` on their own. A lane keeps its window
 buffer and alpha stack, which are register-file macros.
 
-A block meets when every net is routed, DRC is clean, no setup, hold,
-recovery or removal slack is negative at WC or BC, and no slew or capacitance
-limit is violated. ``make pnr-report`` prints one row per laid-out block and
-fails on a missing report or section or a missed criterion.
+A block meets when every net is routed, DRC is clean, ``check_setup`` lists
+no problem, no setup, hold, recovery or removal slack is negative at WC or BC,
+and no slew or capacitance limit is violated. One parasitics file, extracted
+with the platform's RC values, serves both corners. ``make pnr-report``
+prints one row per laid-out block and fails on a missing report or section,
+a report older than the block's final layout or a missed criterion.
 
 Constraints
 ~~~~~~~~~~~
@@ -188,7 +197,8 @@ bounds at the fast corner:
 The two-port synchronizer that the top instantiates, laid out for this
 release, reaches its first flop at 22.78 ps. With it the sum of the two bounds
 is 55.00 ps, 0.12 ps under the constraint. The other blocks that drive units
-reach theirs at 53.95 ps (``htd_iter_ctrl``) or later. ``make pnr-interfaces``
+and were laid out on this RTL reach theirs at 60.12 ps (``htd_qpp_agu``) or
+later. ``make pnr-interfaces``
 times hold between blocks with the real clock arrivals instead (see Assembled
 timing).
 
@@ -205,7 +215,12 @@ buffers and without fill and tap cells. Peak memory is the largest resident
 memory of one step of the flow, which ``make pnr-report`` reads from the flow
 logs. The blocks were laid out on four cores each, several at a time. Every
 row marked "met" is from the RTL of this release and the constraints above,
-unless it says otherwise.
+unless it says otherwise. The rows of ``htd_perm_net``, ``htd_siso``,
+``htd_ext_mem`` and ``htd_crc`` are from earlier runs on the same RTL, signed
+off before the sign-off ran ``check_setup``. ``htd_reset_sync``,
+``htd_regs``, ``htd_iter_ctrl``, ``htd_qpp_agu``, the shared part of
+``htd_siso_array``, the 768 x 60 RAM and ``htd_output`` were laid out on this
+RTL, with ``check_setup`` clean on each.
 
 .. list-table::
    :header-rows: 1
@@ -231,34 +246,34 @@ unless it says otherwise.
      - 0.92
      - met
    * - ``htd_regs``
-     - 14,624
-     - 1989.7
+     - 19,878
+     - 2624.9
      - all
      - 0
-     - +16.6 / +34.3
-     - +285.6 / +23.1
-     - +986.6 / +41.7
-     - 5.60
+     - +29.0 / +52.0
+     - +292.1 / +28.6
+     - +843.3 / +55.9
+     - 6.78
      - met
    * - ``htd_llr_loader`` (8 ``fakeram7_256x256``)
-     - 28,713 at synthesis
+     - 28,312 at synthesis
      -
      -
      -
-     - -33.9 / +1.9 after global routing
      -
      -
      -
-     - setup missed at WC in the second attempt, not detail-routed
+     -
+     - not laid out on this RTL
    * - ``htd_iter_ctrl``
-     - 5,454
-     - 501.6
+     - 2,354
+     - 279.1
      - all
      - 0
-     - +131.1 / +13.3
-     - +348.4 / +13.2
-     - +1247.8 / +13.2
-     - 3.17
+     - +135.1 / +12.0
+     - +345.2 / +18.8
+     - +1243.9 / +18.8
+     - 2.06
      - met
    * - ``htd_qpp_agu``
      - 2,967
@@ -291,15 +306,15 @@ unless it says otherwise.
      - 10.90
      - met
    * - ``htd_siso_array`` without its lanes (5 ``fakeregfile_128x64``)
-     - 16,038 at synthesis
-     -
-     -
-     -
-     -
-     -
-     -
-     - 8.0 when stopped
-     - not finished, stopped in detailed routing
+     - 20,209
+     - 3674.0
+     - all
+     - 0
+     - +5.2 / +39.0
+     - +241.4 / -8.9
+     - +1008.8 / +36.3
+     - 7.41
+     - missed hold at BC and max slew in two attempts
    * - ``htd_ext_mem`` without its RAMs
      - 3,960
      - 362.2
@@ -319,7 +334,7 @@ unless it says otherwise.
      - +1025.0 / +30.9
      - no reset
      - not recorded
-     - met on the earlier constraints, stopped in global routing on these
+     - met on the earlier constraints, not laid out on these
    * - ``htd_ram_1r1w`` 768 x 60, extrinsic RAM (6 macros)
      - 2,001
      - 1846.6
@@ -328,7 +343,7 @@ unless it says otherwise.
      - +756.2 / +72.2
      - +1121.8 / +24.0
      - no reset
-     - 2.63
+     - 2.70
      - met, macros placed by ``syn/macros_ram_768x60.tcl``
    * - ``htd_crc``
      - 19,810
@@ -357,24 +372,30 @@ those without a passing layout.
 Notes on blocks
 ~~~~~~~~~~~~~~~
 
-- ``htd_llr_loader`` met setup at global routing in its first attempt on this
-  RTL and these constraints, and was stopped by the kernel at 16.4 GiB in
-  detailed routing. In the second attempt, the repair after global routing
-  left 39 endpoints at the outputs ``loader_siso_tail`` with a worst setup
-  slack of -33.9 ps at WC. Those outputs are a 2-to-1 select of the tail
-  registers. The miss comes from the block's late clock (328 ps to 530 ps at
-  BC on its 257 um die, which the eight macros set) and the wire to the pins,
-  against the 40% output budget. Detailed routing was not run. Registering
-  the select at the output, or placing the tail registers and their pins
-  together, would recover it.
-- ``htd_siso`` and the shared part of ``htd_siso_array`` were laid out one
-  beside the other after the smaller blocks had finished. The lane met in
-  four iterations of detailed routing. The earlier lane (three
+- ``htd_llr_loader`` has not been laid out on this RTL. Its detailed routing
+  was stopped by the kernel at 16.4 GiB in an earlier run, so it must run
+  alone. On the RTL before the job
+  ring read ports it missed setup at WC by 33.9 ps after global routing, on
+  39 endpoints at the outputs ``loader_siso_tail``, which were then a 2-to-1
+  select after the tail registers. The miss came from the block's late clock
+  (328 ps to 530 ps at BC on its 257 um die, which the eight macros set) and
+  the wire to the pins, against the 40% output budget. These outputs now
+  leave a register with no logic after it.
+- The shared part of ``htd_siso_array`` was laid out twice on this RTL, with
+  the lanes cut after elaboration. Both layouts routed every net without a
+  DRC fault and met setup, and both gave the same figures, the second with
+  the clock tree's macro sinks clustered in pairs
+  (``-macro_clustering_size 2``), which is therefore not kept. Hold missed at
+  BC by up to 8.9 ps on 5 write-data pins of the NII store's register files,
+  whose clock pins see 259 ps to 336 ps of clock slew. Max slew missed on 13
+  ports, inputs such as ``ctrl_half_cfg[2]`` (403 ps against the 320 ps
+  limit) and the cut ports of the lanes, whose wires the resizer did not
+  buffer. A clock tree with more leaf buffers at the register files, and
+  buffers on the ports, would be the next step.
+- ``htd_siso`` met in four iterations of detailed routing, in an earlier run
+  on the lane RTL of this release. The earlier lane (three
   ``fakeregfile_32x46``, no acquisition) had missed hold at BC by 8.7 ps on
-  the earlier constraints. The shared part met setup and hold after global
-  routing (427 hold buffers) and was stopped in the third iteration of
-  detailed routing with 1,293 violations left (1,321 after the second), at
-  8.0 GiB, to free the machine for the release's CI run.
+  the earlier constraints.
 - ``htd_ext_mem`` was laid out again. Its earlier layout read every
   ``htd_ram_1r1w`` instance as a black box with the ports of the 768 x 60
   RAM, so its ports to the four 24 x 128 hard-decision RAMs had 60 data and
@@ -387,19 +408,19 @@ Notes on blocks
   shared part at S=4).
 - ``htd_reset_sync`` was laid out again with the two ports that the top
   instantiates, where its earlier layout had the module's default of one.
-- The 24 x 128 hard-decision RAM met on the earlier constraints. Its run on
-  these constraints was stopped in global routing to leave memory to the
-  SISO blocks, and it has no layout on them.
+- The 24 x 128 hard-decision RAM met on the earlier constraints, with zero
+  minimum input delays. It has no finished layout on these.
 - The 768 x 60 extrinsic RAM needs its macros in one row
   (``syn/macros_ram_768x60.tcl``), because the macro placer's two rows put
   180 ps of clock latency on them. It also needs a hold-buffer limit of 100%,
   because its inputs go straight to the write ports of six register files
   with a 50 ps hold time.
-- ``htd_iter_ctrl`` missed setup by 26.3 ps on the earlier constraints with
-  40% of the period budgeted on the job ring inputs, on the path through the
-  next-job configuration to ``ctrl_next_cfg``. With the 10% budget of those
-  inputs it met, but ``htd_regs`` does not deliver the ring within that
-  budget (see Assembled timing).
+- ``htd_iter_ctrl`` was laid out again on this RTL, with the common 40%
+  budget on every input. Before the job ring read ports it took all 16
+  descriptors from ``htd_regs`` and computed the next job's geometry in the
+  cycle of ``ctrl_next_cfg``, which missed setup by 26.3 ps with that budget.
+  Now it reads one descriptor with its stored geometry from flops and drives
+  ``ctrl_next_cfg`` from flops, and the block has less than half the cells.
 
 Assembled timing
 ----------------

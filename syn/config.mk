@@ -88,14 +88,6 @@ export CORE_UTILIZATION = 20
 export MACRO_PLACEMENT_TCL = $(HTD_ROOT)/syn/macros_ram_768x60.tcl
 endif
 
-# The clock tree put six register-file clock pins of the SISO array's shared part on one buffer
-# (162 fF, 259 ps of slew at BC), which broke the slew limit and made the clock reach the write
-# ports so late that their 50 ps hold time was missed by 8.9 ps at BC. Macro sinks are therefore
-# clustered in pairs.
-ifeq ($(BLOCK),htd_siso_array)
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2
-endif
-
 # TIMING REPAIR
 export PRE_CTS_TCL = $(HTD_ROOT)/syn/repair_timing.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HTD_ROOT)/syn/repair_timing.tcl

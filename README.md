@@ -116,16 +116,16 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` | no |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` | `make test` only |
 | Full top-level list (83 tests) at the default build | pass | 83 of 83 | `make test` | yes |
-| Top-level list at the eight further builds below | pass | On this RTL, 78 of 78 at (16, 16, 7), (8, 32, 6), (16, 64, 5), (4, 32, 8), (16, 32, 8), (4, 16, 5) and (8, 64, 8) with the list as it stood before its packet-cut function and the two tests pinned to the cycle, and 77 of 78 at (4, 64, 6), where `reg_fifo_full_decoded` waited 64 cycles for the entry of a two-half job whose CRC second pass had not ended. With that wait corrected, the current list passes 78 of 78 at (4, 64, 6), (4, 32, 8) and (4, 16, 5) | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` | no, a subset in `make test-params` |
+| Top-level list at the eight further builds below | pass | 83 of 83 at each of (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6), (16, 64, 5), (4, 32, 8) and (16, 32, 8) | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` | no, a subset in `make test-params` |
 | Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 438,087 to 547,493 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary | no |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default) | `make perf` | no |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` | no |
-| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (459/461), 99.5% branches (605/608), 35 of 35 cover points, over the 83 tests | `make coverage` | yes |
-| Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32). The eqy proofs of M26 and M32 hold for this RTL, and that of M28 ran on earlier RTL (`dv/mutants/equivalent.txt`) | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
+| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (459/461), 99.5% branches (605/608), 35 of 35 cover points, over the 83 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
+| Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,331 cells, 71,763 flops, 191 macros, worst setup slack +153.0 ps, 3.9 GiB peak memory | `make synth` | no |
 | Synthesis at S=4, same | 2604 ps | 279,490 cells, 33,912 flops, 37 macros, worst setup slack +125.4 ps | `make synth NUM_SISO=4` | no |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 10 of 13 blocks met on the RTL and constraints of this release. `htd_llr_loader` missed setup at WC by 33.9 ps after global routing in its second attempt, the shared part of `htd_siso_array` was stopped in detailed routing, and the 24 x 128 RAM met only on the earlier constraints (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
-| Connections between laid-out blocks | no negative setup or hold margin | worst setup margin -145.4 ps, on the 1,248 job ring connections from `htd_regs` into `htd_iter_ctrl`, all below zero. Of the 2,848 connections checked, the others have at least +235.4 ps of setup and +32.0 ps of hold margin, but 197 of them into the extrinsic RAMs were timed at a slew their driver does not give. The 7,228 connections of the blocks without a final layout are not checked | `make pnr-interfaces` (earlier check, `doc/implementation.rst`) | no |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 10 of 13 blocks met on the RTL and constraints of this release. The shared part of `htd_siso_array` missed hold at BC by 8.9 ps and max slew on 13 ports in both attempts, `htd_llr_loader` has no layout of this RTL, and the 24 x 128 RAM met only on earlier constraints (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
+| Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because the thirteen final layouts do not exist in one tree (Known issues) | `make pnr-interfaces` | no |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` | no |
 
@@ -141,60 +141,73 @@ to the default build.
 
 The S=4 build is laid out unit by unit, with the SISO array split into one
 `htd_siso` lane and its shared part, and the RAMs of `htd_ext_mem` on their
-own. Every row marked "met" is from the RTL of this release and the
-constraints of `syn/constraint.sdc`, unless it says otherwise. Areas,
-routing, DRC, reset checks, peak memory, the constraints and notes on each
-block are in `doc/implementation.rst`.
+own. A row marked "met" met every criterion on the RTL of this release and
+the constraints of `syn/constraint.sdc`. This release changed the RTL of
+`htd_regs` (now with `htd_job_ring`), `htd_iter_ctrl` and `htd_llr_loader`,
+and the constraints of their ring ports. `htd_reset_sync`, `htd_regs`,
+`htd_iter_ctrl`, `htd_qpp_agu`, `htd_output`, the 768 x 60 RAM and the
+shared part of `htd_siso_array` were laid out on this RTL and signed off
+with OpenSTA's `check_setup`, which was clean on each. The rows of
+`htd_perm_net`, `htd_siso`, `htd_ext_mem` and `htd_crc` are from earlier
+runs on the same RTL and constraints, signed off before the sign-off ran
+`check_setup`. Areas, routing, DRC, reset checks, peak memory, the
+constraints and notes on each block are in `doc/implementation.rst`.
 
 | Block | Cells | WC setup / hold (ps) | BC setup / hold (ps) | Result |
 |---|---|---|---|---|
 | `htd_reset_sync`, two ports | 25 | +1358.7 / +17.3 | +1469.4 / +6.0 | met |
-| `htd_regs` | 14,624 | +16.6 / +34.3 | +285.6 / +23.1 | met |
-| `htd_llr_loader` | 28,713 at synthesis | -33.9 / +1.9 after global routing | | setup missed at WC in the second attempt, not detail-routed |
-| `htd_iter_ctrl` | 5,454 | +131.1 / +13.3 | +348.4 / +13.2 | met |
+| `htd_regs` | 19,878 | +29.0 / +52.0 | +292.1 / +28.6 | met |
+| `htd_llr_loader` | 28,312 at synthesis | | | not laid out on this RTL |
+| `htd_iter_ctrl` | 2,354 | +135.1 / +12.0 | +345.2 / +18.8 | met |
 | `htd_qpp_agu` | 2,967 | +1007.7 / +9.2 | +1319.4 / +14.6 | met |
 | `htd_perm_net` | 17,204 | +854.4 / +61.3 | +1216.7 / +39.3 | met |
 | `htd_siso` | 38,812 | +55.6 / +101.4 | +822.6 / +23.4 | met |
-| `htd_siso_array` without its lanes | 16,038 at synthesis | | | not finished, stopped in detailed routing |
+| `htd_siso_array` without its lanes | 20,209 | +5.2 / +39.0 | +241.4 / -8.9 | missed hold at BC and max slew on 13 ports, in two attempts |
 | `htd_ext_mem` without its RAMs | 3,960 | +28.4 / +10.2 | +284.5 / +20.9 | met |
-| `htd_ram_1r1w` 24 x 128 | 24,056 | +410.7 / +102.6 | +1025.0 / +30.9 | met on the earlier constraints, stopped in global routing on these |
+| `htd_ram_1r1w` 24 x 128 | 24,056 | +410.7 / +102.6 | +1025.0 / +30.9 | met on earlier constraints, not laid out on these |
 | `htd_ram_1r1w` 768 x 60 | 2,001 | +756.2 / +72.2 | +1121.8 / +24.0 | met |
 | `htd_crc` | 19,810 | +901.3 / +49.7 | +1244.5 / +36.3 | met |
 | `htd_output` | 5,620 | +1093.7 / +10.6 | +1356.7 / +7.4 | met |
 
 ## Known issues
 
-- The layout of the S=4 build is incomplete (table under Layout). 10 of its
-  13 blocks met every criterion on the RTL and constraints of this release.
-  `htd_llr_loader` missed setup at WC by 33.9 ps on its `loader_siso_tail`
-  outputs after global routing in its second attempt. The shared part of
-  `htd_siso_array` met after global routing and was stopped in detailed
-  routing with 1,293 violations left. The 24 x 128 hard-decision RAM met only
-  on the earlier constraints with zero minimum input delays.
-- The job ring that `htd_regs` drives into `htd_iter_ctrl` misses setup
-  between the two layouts by up to 145.4 ps (`make pnr-interfaces`). The ring
-  outputs leave flops of `htd_regs` but arrive up to 406.4 ps after the edge
-  at WC, and `htd_iter_ctrl` needs them within the 10% budget of 260.4 ps,
-  because they feed the next-job configuration (below). Connections to the
-  blocks without a final layout are not timed, the wire between blocks is
-  taken as ideal and the clock as reaching every block at the same time, and
-  197 connections into the extrinsic RAMs were timed at a slew that their
-  driver does not give, so their hold margins are optimistic.
+- The layout of the S=4 build is incomplete (table under Layout). The
+  shared part of `htd_siso_array` missed in both of its attempts on this RTL
+  with the same figures. Hold at BC misses by up to 8.9 ps on 5 write-data
+  pins of the NII store's register files, whose clock pins see up to 336 ps
+  of clock slew, and 13 ports exceed the 320 ps slew limit (up to 403 ps on
+  `ctrl_half_cfg[2]`). `htd_llr_loader` has not been laid out on this RTL.
+  Its detailed routing was stopped by the kernel at 16.4 GiB in an earlier
+  run, so it must run alone, and no such window was left. The 24 x 128
+  hard-decision RAM met only on earlier constraints with zero minimum input
+  delays.
+- The assembled S=4 layout has not been timed (`make pnr-interfaces`),
+  because the thirteen final layouts do not exist in one tree. The earlier
+  check of the connections between blocks, on the layouts of the RTL before
+  the job ring read ports, found the job ring from `htd_regs` into
+  `htd_iter_ctrl` up to 145.4 ps short of setup. The ring now leaves
+  `htd_regs` through registered read ports and the geometry of a job is
+  stored at push, so `ctrl_next_cfg` leaves `htd_iter_ctrl` from flops, but
+  no assembled timing confirms the fix yet.
+- Two groups of `htd_llr_loader` outputs are not driven from flops.
+  `llr_tready` is the input buffer's ready flop gated by the port's
+  in-service flag, which a register would delay by a cycle after reset. The
+  placement events to the job ring (`loader_regs_finish*`, `_reserve*`,
+  `_free*`, `_unknown_packet`) are decided from the ring's flags of the same
+  cycle, because the specification fixes the cycle of an input error against
+  an abort write. The chain from the ring through the loader and back has a
+  named budget in `syn/constraint.sdc`, which only the assembled timing can
+  confirm.
+- A job waits for a hard-decision buffer while the two jobs before it still
+  hold both, in output or in the CRC second pass. This happens when short
+  jobs follow a long one (`p_change_back_to_back`). The length of these gaps
+  is not measured by any test. Use case 1 never waits.
 - Hold repair still pads the decoder's own inputs and `rst_n`, whose minimum
   delays are zero, and every unit input whose registers the block's clock
   reaches more than 55.12 ps after the edge. `htd_crc` took 1,993 hold
   buffers (3,820 with zero minimum delays), the 768 x 60 extrinsic RAM 995,
-  and the loader's clock arrives 328 ps to 530 ps after the edge.
-- The next-job configuration is computed from the job ring's descriptor in
-  one cycle (a 16-to-1 descriptor select, the choice of P from K, a shift and
-  a subtract) and leaves `htd_iter_ctrl` as `ctrl_next_cfg` for the CRC setup
-  and the loader's walker, which add their own logic in the same cycle. The
-  block layouts time it with 10% of the period on the ring inputs, because
-  `htd_regs` drives them from flops, and it missed setup by 26.3 ps when 40%
-  was budgeted. The laid-out `htd_regs` does not meet that 10% (the job ring
-  item above). Computing P, the segment length and the last step once at
-  push and storing them with the slot, and registering the ring inputs in
-  `htd_iter_ctrl`, would leave only a select from flops.
+  and the loader's clock arrived 328 ps to 530 ps after the edge in its last
+  layout.
 - The interface specification does not give in port events the placement of
   a `sop` beat that waits for a channel buffer side, nor the finish of a job
   aborted while loaded or decoding, so no test pins an abort or a
@@ -202,7 +215,32 @@ block are in `doc/implementation.rst`.
   beats with a side free. A job that reports an even number of halves
   finishes after the CRC second pass, which no port shows either, and
   `stat_clear_at_completion` takes the entry of its two-half job from `irq`
-  alone.
+  alone. For the same reason `abort_next_at_take` checks the status, order
+  and halves of a loaded job aborted near its start, but not its finish
+  cycle.
+- A read of the sign-off RTL and testbench against the house rules left
+  these points open. The APB decode flops of `htd_regs` have no reset,
+  because a reset flop would lose a setup phase in the last reset cycle, so
+  they are X in gate-level simulation until the first access. The legal-K
+  check of `htd_job_ring` and the register decode of `htd_regs` use literal
+  values and bit slices where the checker names the same rule. The job
+  ring's read ports keep the `regs_*` names of the unit that holds them, so
+  `loader_ctrl_job_slot` enters the ring as `loader_regs_job_slot`. The
+  checkers build reference values with `%` and `/`, in simulation only.
+  Two loader assertions restate the RTL's own select, and no assertion
+  checks that an abort marks the oldest candidate slot or when a tag
+  reservation ends, which only the top-level tests check.
+- Some tests take a rule from the design where the specification gives
+  none. The one-cycle lag of the decision behind the last write-back comes
+  from the microarchitecture, and the soak accepts either outcome of an
+  abort one cycle after it. The testbench accepts a change of
+  `ctrl_job_cfg` or `ctrl_half_cfg` up to two cycles after its start pulse.
+  `bound_two_step_window` checks the metric spread only where a case file
+  of the build's LLR width exists, which leaves it out at (16, 16, 7),
+  (16, 64, 5), (4, 32, 8) and (16, 32, 8), all outside CI.
+- `syn/pnr_sta.tcl` counts a signal net as routed when it has any wire, so
+  a net routed to only some of its pins would pass that check. No tool
+  report of open nets is read.
 - A tag aborted while its job is queued stays reserved until its stale packet
   is dropped or a later job's packet loads. When the stale packet was dropped
   before the loader reached the aborted job, the reservation starts after it
@@ -215,9 +253,11 @@ Every feature of the specification is built and tested at the top level (the
 table "Features and their tests" in `doc/verification.rst`), and the
 known-issues list holds no data corruption and no hang. The coding loss meets
 its target at both sizes and both seeds, and the gate-level checks pass on
-the S=4 netlist of this RTL. The release is not named 1.0, because the layout
-of the S=4 build does not meet every criterion. `htd_llr_loader` misses setup
-at WC in its second attempt, the shared part of `htd_siso_array` has no
-finished layout, the 24 x 128 RAM met only on the earlier constraints, and
-`make pnr-interfaces` finds the job ring from `htd_regs` into `htd_iter_ctrl`
-up to 145.4 ps short of setup (table under Layout, Known issues).
+the S=4 netlist of this RTL. The release is not named 1.0, because these
+are missing:
+
+- a layout of `htd_llr_loader` on this RTL
+- a layout of the shared part of `htd_siso_array` that meets hold at BC and
+  the slew limit (best: -8.9 ps of hold at BC, 13 ports over the slew limit)
+- a layout of the 24 x 128 hard-decision RAM on the constraints of this release
+- a run of `make pnr-interfaces` on the thirteen final layouts in one tree
