@@ -219,8 +219,8 @@ unless it says otherwise. The rows of ``htd_perm_net``, ``htd_siso``,
 ``htd_ext_mem`` and ``htd_crc`` are from earlier runs on the same RTL, signed
 off before the sign-off ran ``check_setup``. ``htd_reset_sync``,
 ``htd_regs``, ``htd_iter_ctrl``, ``htd_qpp_agu``, the shared part of
-``htd_siso_array``, the 768 x 60 RAM and ``htd_output`` were laid out on this
-RTL, with ``check_setup`` clean on each.
+``htd_siso_array``, both RAMs and ``htd_output`` were laid out on this RTL,
+with ``check_setup`` clean on each.
 
 .. list-table::
    :header-rows: 1
@@ -326,15 +326,15 @@ RTL, with ``check_setup`` clean on each.
      - 4.80
      - met
    * - ``htd_ram_1r1w`` 24 x 128, hard-decision buffer
-     - 24,056
-     - 3119.7
+     - 22,386
+     - 2998.0
      - all
      - 0
-     - +410.7 / +102.6
-     - +1025.0 / +30.9
+     - +587.6 / +36.1
+     - +1106.0 / +26.6
      - no reset
-     - not recorded
-     - met on the earlier constraints, not laid out on these
+     - 7.56
+     - met
    * - ``htd_ram_1r1w`` 768 x 60, extrinsic RAM (6 macros)
      - 2,001
      - 1846.6
@@ -408,8 +408,6 @@ Notes on blocks
   shared part at S=4).
 - ``htd_reset_sync`` was laid out again with the two ports that the top
   instantiates, where its earlier layout had the module's default of one.
-- The 24 x 128 hard-decision RAM met on the earlier constraints, with zero
-  minimum input delays. It has no finished layout on these.
 - The 768 x 60 extrinsic RAM needs its macros in one row
   (``syn/macros_ram_768x60.tcl``), because the macro placer's two rows put
   180 ps of clock latency on them. It also needs a hold-buffer limit of 100%,

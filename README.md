@@ -124,7 +124,7 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,331 cells, 71,763 flops, 191 macros, worst setup slack +153.0 ps, 3.9 GiB peak memory | `make synth` | no |
 | Synthesis at S=4, same | 2604 ps | 279,490 cells, 33,912 flops, 37 macros, worst setup slack +125.4 ps | `make synth NUM_SISO=4` | no |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 10 of 13 blocks met on the RTL and constraints of this release. The shared part of `htd_siso_array` missed hold at BC by 8.9 ps and max slew on 13 ports in both attempts, `htd_llr_loader` has no layout of this RTL, and the 24 x 128 RAM met only on earlier constraints (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 11 of 13 blocks met on the RTL and constraints of this release. The shared part of `htd_siso_array` missed hold at BC by 8.9 ps and max slew on 13 ports in both attempts, and `htd_llr_loader` has no layout of this RTL (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
 | Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because the thirteen final layouts do not exist in one tree (Known issues) | `make pnr-interfaces` | no |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` | no |
@@ -145,8 +145,8 @@ own. A row marked "met" met every criterion on the RTL of this release and
 the constraints of `syn/constraint.sdc`. This release changed the RTL of
 `htd_regs` (now with `htd_job_ring`), `htd_iter_ctrl` and `htd_llr_loader`,
 and the constraints of their ring ports. `htd_reset_sync`, `htd_regs`,
-`htd_iter_ctrl`, `htd_qpp_agu`, `htd_output`, the 768 x 60 RAM and the
-shared part of `htd_siso_array` were laid out on this RTL and signed off
+`htd_iter_ctrl`, `htd_qpp_agu`, `htd_output`, both RAMs and the shared
+part of `htd_siso_array` were laid out on this RTL and signed off
 with OpenSTA's `check_setup`, which was clean on each. The rows of
 `htd_perm_net`, `htd_siso`, `htd_ext_mem` and `htd_crc` are from earlier
 runs on the same RTL and constraints, signed off before the sign-off ran
@@ -164,7 +164,7 @@ constraints and notes on each block are in `doc/implementation.rst`.
 | `htd_siso` | 38,812 | +55.6 / +101.4 | +822.6 / +23.4 | met |
 | `htd_siso_array` without its lanes | 20,209 | +5.2 / +39.0 | +241.4 / -8.9 | missed hold at BC and max slew on 13 ports, in two attempts |
 | `htd_ext_mem` without its RAMs | 3,960 | +28.4 / +10.2 | +284.5 / +20.9 | met |
-| `htd_ram_1r1w` 24 x 128 | 24,056 | +410.7 / +102.6 | +1025.0 / +30.9 | met on earlier constraints, not laid out on these |
+| `htd_ram_1r1w` 24 x 128 | 22,386 | +587.6 / +36.1 | +1106.0 / +26.6 | met |
 | `htd_ram_1r1w` 768 x 60 | 2,001 | +756.2 / +72.2 | +1121.8 / +24.0 | met |
 | `htd_crc` | 19,810 | +901.3 / +49.7 | +1244.5 / +36.3 | met |
 | `htd_output` | 5,620 | +1093.7 / +10.6 | +1356.7 / +7.4 | met |
@@ -178,9 +178,7 @@ constraints and notes on each block are in `doc/implementation.rst`.
   of clock slew, and 13 ports exceed the 320 ps slew limit (up to 403 ps on
   `ctrl_half_cfg[2]`). `htd_llr_loader` has not been laid out on this RTL.
   Its detailed routing was stopped by the kernel at 16.4 GiB in an earlier
-  run, so it must run alone, and no such window was left. The 24 x 128
-  hard-decision RAM met only on earlier constraints with zero minimum input
-  delays.
+  run, so it must run alone, and no such window was left.
 - The assembled S=4 layout has not been timed (`make pnr-interfaces`),
   because the thirteen final layouts do not exist in one tree. The earlier
   check of the connections between blocks, on the layouts of the RTL before
@@ -259,5 +257,4 @@ are missing:
 - a layout of `htd_llr_loader` on this RTL
 - a layout of the shared part of `htd_siso_array` that meets hold at BC and
   the slew limit (best: -8.9 ps of hold at BC, 13 ports over the slew limit)
-- a layout of the 24 x 128 hard-decision RAM on the constraints of this release
 - a run of `make pnr-interfaces` on the thirteen final layouts in one tree
