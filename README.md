@@ -239,8 +239,8 @@ constraints and notes on each block are in `doc/implementation.rst`.
 - `syn/pnr_sta.tcl` counts a signal net as routed when it has any wire, so
   a net routed to only some of its pins would pass that check. No tool
   report of open nets is read.
-- The interface specification does not state two behaviours of the RTL,
-  and no test pins them. A `STATUS` write clears the sticky bits only when
+- The interface specification does not state two behaviours of the RTL. A
+  `STATUS` write clears the sticky bits only when
   `apb_pstrb[0]` is set, and a one-beat packet for the expected job, which
   completes it with INPUT_ERROR, also ends every tag reservation.
 - A tag aborted while its job is queued stays reserved until its stale packet
