@@ -240,9 +240,9 @@ constraints and notes on each block are in `doc/implementation.rst`.
   a net routed to only some of its pins would pass that check. No tool
   report of open nets is read.
 - The interface specification does not state two behaviours of the RTL. A
-  `STATUS` write clears the sticky bits only when
-  `apb_pstrb[0]` is set, and a one-beat packet for the expected job, which
-  completes it with INPUT_ERROR, also ends every tag reservation.
+  `STATUS` write clears the sticky bits only when `apb_pstrb[0]` is set, and
+  a one-beat packet for the expected job, which completes it with
+  INPUT_ERROR, also ends every tag reservation.
 - A tag aborted while its job is queued stays reserved until its stale packet
   is dropped or a later job's packet loads. When the stale packet was dropped
   before the loader reached the aborted job, the reservation starts after it
