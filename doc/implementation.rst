@@ -260,11 +260,11 @@ with ``check_setup`` clean on each.
      -
      -
      -
+     - -76.8 after global routing
      -
      -
      -
-     -
-     - not laid out on this RTL
+     - setup missed at WC after global routing, stopped in detailed routing
    * - ``htd_iter_ctrl``
      - 2,354
      - 279.1
@@ -372,9 +372,13 @@ those without a passing layout.
 Notes on blocks
 ~~~~~~~~~~~~~~~
 
-- ``htd_llr_loader`` has not been laid out on this RTL. Its detailed routing
-  was stopped by the kernel at 16.4 GiB in an earlier run, so it must run
-  alone. On the RTL before the job
+- ``htd_llr_loader`` was laid out once on this RTL and stopped in detailed
+  routing for lack of machine time. After global routing and its repair, setup
+  at WC was 76.8 ps short on 132 endpoints, the worst on the placement event
+  outputs (``loader_regs_finish_valid``, ``loader_regs_unknown_packet``),
+  which are decided from the ring's flags of the same cycle and leave no flop.
+  Its detailed routing was stopped by the kernel at 16.4 GiB in an earlier
+  run, so it must run alone. On the RTL before the job
   ring read ports it missed setup at WC by 33.9 ps after global routing, on
   39 endpoints at the outputs ``loader_siso_tail``, which were then a 2-to-1
   select after the tail registers. The miss came from the block's late clock

@@ -124,7 +124,7 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,331 cells, 71,763 flops, 191 macros, worst setup slack +153.0 ps, 3.9 GiB peak memory | `make synth` | no |
 | Synthesis at S=4, same | 2604 ps | 279,490 cells, 33,912 flops, 37 macros, worst setup slack +125.4 ps | `make synth NUM_SISO=4` | no |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 11 of 13 blocks met on the RTL and constraints of this release. The shared part of `htd_siso_array` missed hold at BC by 8.9 ps and max slew on 13 ports in both attempts, and `htd_llr_loader` has no layout of this RTL (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 11 of 13 blocks met on the RTL and constraints of this release. The shared part of `htd_siso_array` missed hold at BC by 8.9 ps and max slew on 13 ports in both attempts, and `htd_llr_loader` missed setup at WC by 76.8 ps after global routing in its first layout of this RTL, which was not finished (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
 | Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because the thirteen final layouts do not exist in one tree (Known issues) | `make pnr-interfaces` | no |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` | no |
@@ -157,7 +157,7 @@ constraints and notes on each block are in `doc/implementation.rst`.
 |---|---|---|---|---|
 | `htd_reset_sync`, two ports | 25 | +1358.7 / +17.3 | +1469.4 / +6.0 | met |
 | `htd_regs` | 19,878 | +29.0 / +52.0 | +292.1 / +28.6 | met |
-| `htd_llr_loader` | 28,312 at synthesis | | | not laid out on this RTL |
+| `htd_llr_loader` | 28,312 at synthesis | -76.8 after global routing | | setup missed at WC after global routing, stopped in detailed routing |
 | `htd_iter_ctrl` | 2,354 | +135.1 / +12.0 | +345.2 / +18.8 | met |
 | `htd_qpp_agu` | 2,967 | +1007.7 / +9.2 | +1319.4 / +14.6 | met |
 | `htd_perm_net` | 17,204 | +854.4 / +61.3 | +1216.7 / +39.3 | met |
@@ -176,9 +176,12 @@ constraints and notes on each block are in `doc/implementation.rst`.
   with the same figures. Hold at BC misses by up to 8.9 ps on 5 write-data
   pins of the NII store's register files, whose clock pins see up to 336 ps
   of clock slew, and 13 ports exceed the 320 ps slew limit (up to 403 ps on
-  `ctrl_half_cfg[2]`). `htd_llr_loader` has not been laid out on this RTL.
-  Its detailed routing was stopped by the kernel at 16.4 GiB in an earlier
-  run, so it must run alone, and no such window was left.
+  `ctrl_half_cfg[2]`). `htd_llr_loader` has no finished layout of this RTL.
+  Its first layout was stopped in detailed routing for lack of machine time,
+  after global routing had left setup at WC 76.8 ps short (132 endpoints,
+  worst on `loader_regs_finish_valid` and `loader_regs_unknown_packet`).
+  These are the placement events, the outputs that are not driven from
+  flops (below), so their budget in `syn/constraint.sdc` is not met.
 - The assembled S=4 layout has not been timed (`make pnr-interfaces`),
   because the thirteen final layouts do not exist in one tree. The earlier
   check of the connections between blocks, on the layouts of the RTL before
@@ -258,7 +261,8 @@ its target at both sizes and both seeds, and the gate-level checks pass on
 the S=4 netlist of this RTL. The release is not named 1.0, because these
 are missing:
 
-- a layout of `htd_llr_loader` on this RTL
+- a layout of `htd_llr_loader` on this RTL that meets setup on its placement
+  event outputs (best: -76.8 ps at WC after global routing)
 - a layout of the shared part of `htd_siso_array` that meets hold at BC and
   the slew limit (best: -8.9 ps of hold at BC, 13 ports over the slew limit)
 - a run of `make pnr-interfaces` on the thirteen final layouts in one tree
