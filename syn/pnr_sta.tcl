@@ -6,6 +6,7 @@ set paths_file $::env(REPORTS_DIR)/htd_pnr_signoff_paths.rpt
 file delete -force $report_file $paths_file
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] check_setup.tcl]
 load_design 6_final.odb 6_final.sdc
 
 # PARASITICS
@@ -19,14 +20,7 @@ set out [open $report_file w]
 puts $out "design [current_design]"
 
 # CONSTRAINT CHECKS
-# The lines that check_setup prints are kept between the begin and end lines for report.py.
-sta::redirect_string_begin
-set clean [check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops \
-  -generated_clocks]
-set problems [sta::redirect_string_end]
-puts $out "check_setup begin"
-puts -nonewline $out $problems
-puts $out "check_setup end [expr {$clean ? "clean" : "failed"}]"
+htd_report_check_setup $out
 
 puts $out [format "period_ps %.0f" [sta::time_sta_ui [[lindex [all_clocks] 0] period]]]
 

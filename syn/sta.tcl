@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] check_setup.tcl]
 load_design 1_synth.odb 1_synth.sdc
 
 set corner WC
@@ -100,13 +101,7 @@ puts $out "flops $flops"
 puts $out "latches $latches"
 
 # CONSTRAINT CHECKS
-sta::redirect_string_begin
-set clean [check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops \
-  -generated_clocks]
-set problems [sta::redirect_string_end]
-puts $out "check_setup begin"
-puts -nonewline $out $problems
-puts $out "check_setup end [expr {$clean ? "clean" : "failed"}]"
+htd_report_check_setup $out
 
 # RESET NET PATHS
 # The synchronized reset drives only asynchronous clears, whose recovery and removal checks wait
