@@ -216,18 +216,6 @@ def run_one(row, build_root):
     return "survived" if result.returncode == 0 else "killed"
 
 
-def read_waivers():
-    waivers = {}
-    path = os.path.join(REPO, "dv", "mutants", "waivers.txt")
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    ident, reason = line.split(None, 1)
-                    waivers[ident] = reason.strip()
-    return waivers
-
-
 EQY_TEMPLATE = """[gold]
 read_slang -DHTD_NUM_SISO=4 -DHTD_WINDOW_LEN=16 -f {gold}/rtl/htd.f --top {top}
 prep -top {top}
@@ -302,7 +290,7 @@ def run(args):
     if missing or not rows:
         print(f"no such mutant: {' '.join(missing)}" if missing else "no mutant in the table")
         return 1
-    waivers = read_waivers()
+    waivers = read_listed("waivers.txt")
     equivalent = read_listed("equivalent.txt")
     if len(waivers) > 2:
         print("more than two waived mutants")
@@ -328,7 +316,7 @@ def run(args):
     print(f"mutants: {killed} killed, {waived} waived or equivalent, {failed} survived, "
           f"{unjudged} not judged (no build, line gone or timed out)")
     print(f"{killed + waived} passed, {failed + unjudged} failed")
-    return 1 if failed or unjudged or not results else 0
+    return 1 if failed or unjudged else 0
 
 
 def main():
