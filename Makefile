@@ -120,10 +120,15 @@ synth:
 # Layout of the S=4 build, one block at a time. PNR_STEP=synth stops after synthesis, and
 # BLOCK_PARAMS gives the parameters of a block laid out with other than its defaults (NUM_PORTS 2,
 # DEPTH 24 WIDTH 128). PNR_NUM_SISO=16 with PNR_STEP=synth gives the cells of a unit of the
-# default build.
+# default build. PNR_WORK is the layout tree, which may lie outside the work tree. Before the flow
+# starts, syn/inputs.py records a hash of every source file that the block's hierarchy uses and
+# of the settings the flow reads, and pnr-report and pnr-interfaces fail when a block has no
+# record or a file that several blocks read differs between their records.
 BLOCK ?= htd_turbo_decoder
 PNR_STEP ?= finish
 PNR_NUM_SISO ?= 4
+PNR_CORES ?= 4
+PNR_WORK ?= $(CURDIR)/build/syn
 BLOCK_PARAMS ?=
 PNR_CONFIG := s$(PNR_NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH)
 space := $() $()
@@ -131,26 +136,33 @@ PNR_NAME := $(BLOCK)$(if $(strip $(BLOCK_PARAMS)),_$(subst $(space),_,$(strip $(
 PNR_BLOCKS ?= htd_reset_sync_NUM_PORTS_2 htd_regs htd_llr_loader htd_iter_ctrl htd_qpp_agu htd_perm_net \
   htd_siso htd_siso_array \
   htd_ext_mem htd_ram_1r1w_DEPTH_24_WIDTH_128 htd_ram_1r1w_DEPTH_768_WIDTH_60 htd_crc htd_output
+PNR_DEFINES := -DHTD_NUM_SISO=$(PNR_NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) -DHTD_LLR_WIDTH=$(LLR_WIDTH) \
+  -DHTD_ASAP7_MACROS
 PNR_FLOW := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  NUM_CORES=4 NUM_SISO=$(PNR_NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) BLOCK=$(BLOCK) \
-  BLOCK_PARAMS="$(BLOCK_PARAMS)"
+  NUM_CORES=$(PNR_CORES) NUM_SISO=$(PNR_NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) \
+  BLOCK=$(BLOCK) BLOCK_PARAMS="$(BLOCK_PARAMS)" WORK_HOME=$(PNR_WORK)
 
 pnr:
+ifeq ($(PNR_STEP),finish)
+	python3 syn/inputs.py record --root $(CURDIR) --work $(PNR_WORK) --config $(PNR_CONFIG) \
+	  --name $(PNR_NAME) --top $(BLOCK) --params "$(BLOCK_PARAMS)" \
+	  $(addprefix --define=,$(PNR_DEFINES)) --file-list rtl/htd.f --file-list syn/macros.f
+endif
 	$(PNR_FLOW) $(PNR_STEP)
 ifeq ($(PNR_STEP),finish)
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=htd_pnr_signoff
-	python3 syn/report.py blocks $(CURDIR)/build/syn $(PNR_CONFIG) $(PNR_NAME)
+	python3 syn/report.py blocks $(PNR_WORK) $(PNR_CONFIG) $(PNR_NAME)
 endif
 
 pnr-report:
-	python3 syn/report.py blocks $(CURDIR)/build/syn $(PNR_CONFIG) $(PNR_BLOCKS)
+	python3 syn/inputs.py check $(PNR_WORK) $(PNR_CONFIG) $(PNR_BLOCKS)
+	python3 syn/report.py blocks $(PNR_WORK) $(PNR_CONFIG) $(PNR_BLOCKS)
 
 # Timing of the S=4 top from the final layouts of its blocks. Yosys writes the top as a structural
 # netlist with every laid-out block as an instance, and OpenSTA links it to the final netlist and
 # parasitics of each block and times it at both corners, with the clock propagated through the
-# tree of each block and ideal wires between blocks. PNR_WORK is the layout tree to read, and is
-# never written. INTERFACE_SDC constrains the ports of the top.
-PNR_WORK ?= $(CURDIR)/build/syn
+# tree of each block and ideal wires between blocks. It reads PNR_WORK and never writes it.
+# INTERFACE_SDC constrains the ports of the top.
 INTERFACE_WORK := $(BUILD)/pnr_interfaces
 INTERFACE_SDC ?= $(CURDIR)/syn/constraint.sdc
 INTERFACE_NETLIST := $(INTERFACE_WORK)/htd_turbo_decoder.v
@@ -160,12 +172,12 @@ flow_variable = $(or $(shell $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Mak
   $(error $(2) is empty because the flow printed no $(1) from syn/config.mk))
 
 pnr-interfaces:
+	python3 syn/inputs.py check $(PNR_WORK) $(PNR_CONFIG) $(PNR_BLOCKS)
 	rm -rf $(INTERFACE_WORK)
 	mkdir -p $(INTERFACE_WORK)
 	HTD_MACRO_LIBS="$(call flow_variable,ADDITIONAL_LIBS,HTD_MACRO_LIBS)" \
 	  HTD_TOP_NETLIST=$(INTERFACE_NETLIST) \
-	  HTD_DEFINES="-DHTD_NUM_SISO=$(PNR_NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) \
-	  -DHTD_LLR_WIDTH=$(LLR_WIDTH) -DHTD_ASAP7_MACROS" \
+	  HTD_DEFINES="$(PNR_DEFINES)" \
 	  yosys -q -l $(INTERFACE_WORK)/yosys.log -c syn/top_netlist.tcl
 	WC_LIB_FILES="$(call flow_variable,WC_LIB_FILES,WC_LIB_FILES)" \
 	  BC_LIB_FILES="$(call flow_variable,BC_LIB_FILES,BC_LIB_FILES)" \

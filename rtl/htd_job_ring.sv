@@ -60,21 +60,15 @@ module htd_job_ring
     stop_reason_e stop;
   } result_t;
 
-  // Legal LTE block sizes
+  // Legal LTE block sizes, a multiple of the step of their range
   function automatic logic k_legal(blk_len_t k);
     logic legal;
     legal = 1'b0;
-    if ((k >= blk_len_t'(K_MIN)) && (k <= blk_len_t'(512)) && (k[2:0] == '0)) begin
-      legal = 1'b1;
-    end
-    if ((k >= blk_len_t'(528)) && (k <= blk_len_t'(1024)) && (k[3:0] == '0)) begin
-      legal = 1'b1;
-    end
-    if ((k >= blk_len_t'(1056)) && (k <= blk_len_t'(2048)) && (k[4:0] == '0)) begin
-      legal = 1'b1;
-    end
-    if ((k >= blk_len_t'(2112)) && (k <= blk_len_t'(K_MAX)) && (k[5:0] == '0)) begin
-      legal = 1'b1;
+    for (int unsigned r = 0; r < K_RANGES; r++) begin
+      if ((k >= blk_len_t'(K_RANGE_FIRST[r])) && (k <= blk_len_t'(K_RANGE_LAST[r]))
+          && ((k & blk_len_t'((1 << K_RANGE_STEP_LOG2[r]) - 1)) == '0)) begin
+        legal = 1'b1;
+      end
     end
     return legal;
   endfunction

@@ -28,6 +28,14 @@ package htd_pkg;
   localparam int unsigned NUM_STATES = 8;
   localparam int unsigned TAIL_LLRS = 12;  // 3 pairs per code
 
+  // LTE BLOCK SIZES
+  // Four ranges, each a multiple of its own step: 40 to 512 in steps of 8, 528 to 1024 in steps of
+  // 16, 1056 to 2048 in steps of 32 and 2112 to 6144 in steps of 64.
+  localparam int unsigned K_RANGES = 4;
+  localparam int unsigned K_RANGE_FIRST[K_RANGES] = '{K_MIN, 528, 1056, 2112};
+  localparam int unsigned K_RANGE_LAST[K_RANGES] = '{512, 1024, 2048, K_MAX};
+  localparam int unsigned K_RANGE_STEP_LOG2[K_RANGES] = '{3, 4, 5, 6};
+
   // QUEUE
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned SLOT_WIDTH = 4;
@@ -153,6 +161,19 @@ package htd_pkg;
     logic         crc_pass;
     stop_reason_e stop;
   } finish_t;
+
+  // Events of the loader to the job ring, decided in one cycle and applied by the ring in the next
+  typedef struct packed {
+    logic    finish_valid;
+    finish_t finish;
+    logic    finish_queued;  // the finished job had placed no beat
+    logic    reserve_valid;
+    tag_t    reserve_tag;  // tag of the finished job, also when reserve_valid is low
+    logic    free_valid;
+    tag_t    free_tag;
+    logic    free_all;
+    logic    unknown_packet;
+  } load_event_t;
 
   // PER-JOB CONFIGURATION, FIXED AT JOB SETUP
   typedef struct packed {

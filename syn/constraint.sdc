@@ -42,21 +42,6 @@ if {[llength $unit_inputs] > 0} {
   set_input_delay -min $io_min -clock clk $unit_inputs
 }
 
-# PLACEMENT EVENTS
-# The loader decides its events to the job ring from the ring's flags in the same cycle, because
-# the specification fixes the cycle of an input error against an abort write. The chain runs from
-# ring flops through the loader and back into the ring, so the ring's event inputs arrive when the
-# loader's 40% output budget lets them leave, at 60% of the period.
-set placement_events {}
-foreach port [all_inputs -no_clocks] {
-  if {[regexp {^loader_regs_(finish|reserve|free|unknown_packet)} [get_name $port]]} {
-    lappend placement_events $port
-  }
-}
-if {[llength $placement_events] > 0} {
-  set_input_delay -max [expr {$clk_period * (1.0 - $io_budget)}] -clock clk $placement_events
-}
-
 # RESET
 # Where the block holds the reset synchronizer, rst_n is asynchronous to clk and reaches only the
 # synchronizer's asynchronous clears, so paths from it are not timed. In a unit, rst_n is the

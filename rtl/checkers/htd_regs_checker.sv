@@ -74,7 +74,6 @@ module htd_regs_checker
   localparam int unsigned SEQ_WIDTH = 32;
   localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH;
   localparam int unsigned BYTE_OFFSET_WIDTH = $clog2(APB_DATA_WIDTH / 8);
-  localparam int unsigned LTE_GROUPS = 4;
 
   typedef logic [SEQ_WIDTH-1:0] seq_t;
   typedef logic [APB_ADDR_WIDTH-1:0] addr_t;
@@ -97,25 +96,20 @@ module htd_regs_checker
   localparam addr_t OFFSET_STAT_CLEAR = 12'h060;
   localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4854_4443;
 
-  // LTE block sizes in four groups of their own step
-  localparam int unsigned LTE_GROUP_LAST[LTE_GROUPS] = '{512, 1024, 2048, K_MAX};
-  localparam int unsigned LTE_GROUP_STEP[LTE_GROUPS] = '{8, 16, 32, 64};
 
   function automatic logic same_word(addr_t address, addr_t offset);
     return (address >> BYTE_OFFSET_WIDTH) == (offset >> BYTE_OFFSET_WIDTH);
   endfunction
 
+  // The package's ranges, each read as a list of multiples of its step
   function automatic logic lte_block_size(blk_len_t k);
-    int unsigned first;
     logic legal;
-    first = K_MIN;
     legal = 1'b0;
-    for (int unsigned g = 0; g < LTE_GROUPS; g++) begin
-      if ((int'(k) >= first) && (int'(k) <= LTE_GROUP_LAST[g])
-          && ((int'(k) % LTE_GROUP_STEP[g]) == 0)) begin
+    for (int unsigned r = 0; r < K_RANGES; r++) begin
+      if ((int'(k) >= K_RANGE_FIRST[r]) && (int'(k) <= K_RANGE_LAST[r])
+          && ((int'(k) % (1 << K_RANGE_STEP_LOG2[r])) == 0)) begin
         legal = 1'b1;
       end
-      first = LTE_GROUP_LAST[g] + LTE_GROUP_STEP[g];
     end
     return legal;
   endfunction
