@@ -3,8 +3,8 @@
 
 record: slang elaborates the block with the layout's defines and parameters and lists the source
 files that its hierarchy uses (--depfile-trim). The record holds a SHA-256 of each of them and of
-the flow settings that every layout reads (syn/config.mk, syn/constraint.sdc) and the block's own
-settings file where it has one. make pnr writes it before the flow starts.
+the flow settings that every layout reads (syn/config.mk, syn/constraint.sdc, syn/repair_timing.tcl)
+and of the block's own settings file and the scripts it names, where it has one. make pnr writes it before the flow starts.
 
 check: every named layout must have a record, the shared settings must be in each, and a file
 read by several layouts must have the same hash in all of them. Files that only one layout reads
@@ -15,12 +15,13 @@ change did not touch stay valid.
 import argparse
 import hashlib
 import os
+import re
 import subprocess
 import sys
 import tempfile
 
 RECORD_NAME = "htd_inputs.txt"
-SHARED_SETTINGS = ("syn/config.mk", "syn/constraint.sdc")
+SHARED_SETTINGS = ("syn/config.mk", "syn/constraint.sdc", "syn/repair_timing.tcl")
 
 
 def sha256(path):
@@ -71,6 +72,15 @@ def record(args):
     block_settings = os.path.join("syn", "blocks", args.name + ".mk")
     if os.path.exists(os.path.join(root, block_settings)):
         files.append(block_settings)
+        with open(os.path.join(root, block_settings)) as handle:
+            text = handle.read()
+        named = re.findall(r"\$\(HTD_ROOT\)/(syn/[\w./-]+)", text)
+        if re.search(r"^\s*HTD_CUT_MODULES\s*=", text, re.MULTILINE):
+            named.append("syn/cut_blocks.tcl")
+        for path in named:
+            if not os.path.exists(os.path.join(root, path)):
+                sys.exit(f"inputs: {block_settings} names {path}, which does not exist")
+            files.append(path)
     out = record_path(args.work, args.config, args.name)
     os.makedirs(os.path.dirname(out), exist_ok=True)
     with open(out, "w") as handle:
