@@ -157,10 +157,10 @@ A job finishes in these cycles:
   later. The job then finishes two cycles after the later of the two, and the
   end of the second pass is not shown at any port.
 - ABORTED, for a loading job or for a queued job that the loader has reached,
-  in the cycle after the access cycle of the abort write. A queued job that
-  the loader reaches later finishes in the cycle in which it reaches it. An
-  aborted job that was loaded or decoding finishes when the decoder and the
-  output unit let it, which no port shows.
+  two cycles after the access cycle of the abort write. A queued job that the
+  loader reaches later finishes in the cycle after the one in which it
+  reaches it. An aborted job that was loaded or decoding finishes when the
+  decoder and the output unit let it, which no port shows.
 
 Where no port shows the finish, the entry is seen from the cycle after it in
 ``LEVEL``, ``STATUS.COMP_AVAILABLE`` and ``irq`` (see Registers).
@@ -212,11 +212,13 @@ the beat is placed:
 
 - a tag equal to the expected job's tag loads that job
 - a tag equal to a later queued job's tag completes the expected job with
-  INPUT_ERROR in the cycle of the placement, and every further job until the
-  matching one in the cycles that follow, one job per cycle, while the beat is
-  held. The matching job starts loading in the cycle after the last of them.
+  INPUT_ERROR in the cycle after the placement, and every further job until
+  the matching one in the cycles that follow, one job per cycle, while the
+  beat is held. The beat is placed into the matching job in the cycle in which
+  the last of them completes.
 - a tag that matches no waiting job drops the packet up to its
-  ``llr_tlast`` and sets ``STATUS.UNKNOWN_PACKET``
+  ``llr_tlast`` and sets ``STATUS.UNKNOWN_PACKET`` in the cycle after the
+  placement
 
 A packet of the wrong length completes its job with INPUT_ERROR and frees the
 side. That covers ``llr_tlast`` before the tail beat, ``llr_tlast`` missing on
@@ -225,8 +227,8 @@ inside the packet (the rest is dropped up to ``llr_tlast``), and a ``sop`` beat
 inside the packet, which is not consumed and starts a new placement. A ``sop``
 beat also ends any drop in progress and starts a new placement. A beat
 without ``sop`` outside any packet is accepted, dropped and sets
-``STATUS.UNKNOWN_PACKET``. A loaded job is decoded only after its whole packet,
-tail included, has arrived.
+``STATUS.UNKNOWN_PACKET`` in the cycle after the beat is placed. A loaded job
+is decoded only after its whole packet, tail included, has arrived.
 
 The loader accepts one beat per cycle while it loads or drops.
 
@@ -251,8 +253,11 @@ change as follows:
 - A side is freed by the decoder, so the cycle of a beat that waits for a side
   is not given by any port.
 
-A packet of the wrong length fails its job in the cycle in which the beat that
-shows the error is placed.
+A packet of the wrong length fails its job with INPUT_ERROR in the cycle after
+the one in which the beat that shows the error is placed. The loader goes on
+in the cycle of that placement as the error requires (the drop, the freed side
+and the new placement of a ``sop`` beat), whatever status the job completes
+with (see Where requests meet).
 
 Output stream
 -------------
@@ -298,6 +303,8 @@ A half counts as completed once all of its extrinsic write-backs have been
 performed, which includes a half whose last write-back is performed while the
 abort takes effect. A last-half decision or an input error of a job in the
 same cycle as the abort write wins, and the abort then looks for another job.
+The cycle of an input error is the cycle in which the job completes
+INPUT_ERROR (see Input stream).
 An abort that matches no job does nothing else and sets
 ``STATUS.ABORT_NO_MATCH``.
 
@@ -318,7 +325,8 @@ Registers
 ---------
 
 Registers are 32 bits wide. Writes honour ``apb_pstrb`` per byte on the staging
-and enable registers. A write to ``DESC_PUSH``, ``ABORT`` or ``STAT_CLEAR``
+and enable registers and on ``STATUS``, so a ``STATUS`` write clears the sticky
+bits written as 1 only when ``apb_pstrb[0]`` is set. A write to ``DESC_PUSH``, ``ABORT`` or ``STAT_CLEAR``
 takes effect only with all four strobes set. ``apb_pslverr`` is returned, with
 no side effect, for an access to an unmapped address, a write to a read-only
 register, a command write with partial strobes, a push while all 16 slots are
@@ -456,6 +464,13 @@ Where requests meet
   cycle, the decision wins.
 - When an abort write and the input error of the same job fall in one cycle,
   the input error wins.
+- An abort write whose access cycle is the cycle of the placement that shows
+  an input error of the job (one cycle before the input error) completes the
+  job ABORTED in the cycle in which it would have completed INPUT_ERROR. This
+  holds for every kind of input error. When the job had placed no beat
+  because the beat belonged to a later job, its tag is reserved from that
+  cycle, as for a queued job aborted a cycle earlier. In both cases the loader
+  drops, frees and places exactly as it does for the input error.
 - A completion pop and a new completion in one cycle both take effect.
 - A push in the cycle in which a slot is freed sees the slots as they were at
   the start of the cycle.
@@ -467,13 +482,14 @@ Where requests meet
 - When a packet beat and an abort of the same job fall in one cycle, the beat
   is part of the loading job, which then completes ABORTED.
 - When a ``sop`` beat inside the packet of a loading job reaches the head of
-  the input buffer in cycle H (see Input stream), the cut is the job's input
-  error and happens in cycle H. Without a beat waiting ahead of it, a ``sop``
-  beat taken in cycle N reaches the head in cycle N + 1. An abort write of
-  that job whose access cycle is H meets that input error, which wins. The job
-  completes INPUT_ERROR, and the abort acts on the oldest other open job with
-  the tag or sets ``STATUS.ABORT_NO_MATCH``. An abort write whose access cycle
-  is before H completes the job ABORTED. Neither case sets
+  the input buffer in cycle H (see Input stream), the cut is placed in cycle H
+  and is the job's input error in cycle H + 1. Without a beat waiting ahead of
+  it, a ``sop`` beat taken in cycle N reaches the head in cycle N + 1. An
+  abort write of that job whose access cycle is H + 1 meets that input error,
+  which wins. The job completes INPUT_ERROR, and the abort acts on the oldest
+  other open job with the tag or sets ``STATUS.ABORT_NO_MATCH``. An abort
+  write whose access cycle is H or earlier completes the job ABORTED. Neither
+  case sets
   ``STATUS.UNKNOWN_PACKET``, and in both the ``sop`` beat is not consumed by
   the cut job but starts a new placement after its completion.
 - A reservation and the end of the reservation of another tag in one cycle
@@ -490,15 +506,17 @@ Where requests meet
 A job aborted while queued has not started loading, but its packet may still
 be on its way. We reserve its tag so that this stale packet cannot load
 into a later job with the same tag. The tag is reserved in the cycle in which
-the loader completes the job ABORTED, so before firmware can read that
-completion, and a push with a reserved tag is rejected. Each reservation ends
-on its own, in one of two ways:
+the job completes ABORTED, which is the cycle after the loader reaches it, so
+before firmware can read that completion, and a push with a reserved tag is
+rejected. Each reservation ends on its own, in one of two ways:
 
 - a packet with its tag matches no waiting job and is dropped, which ends the
   reservation of that tag only, in the cycle that sets
-  ``STATUS.UNKNOWN_PACKET``
-- a packet of a job submitted after the aborted job starts loading, which ends
-  every reservation, because all of them belong to older jobs
+  ``STATUS.UNKNOWN_PACKET`` (the cycle after the placement)
+- the first beat of a packet is placed into the expected job, which ends
+  every reservation in the cycle after the placement, because all of them
+  belong to older jobs. This holds also for a packet of one beat, whose job
+  completes INPUT_ERROR
 
 When two queued jobs with different tags are aborted, the drop of one stale
 packet therefore leaves the other tag reserved. Its descriptors are still
