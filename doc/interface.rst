@@ -157,10 +157,12 @@ A job finishes in these cycles:
   later. The job then finishes two cycles after the later of the two, and the
   end of the second pass is not shown at any port.
 - ABORTED, for a loading job or for a queued job that the loader has reached,
-  two cycles after the access cycle of the abort write. A queued job that the
-  loader reaches later finishes in the cycle after the one in which it
-  reaches it. An aborted job that was loaded or decoding finishes when the
-  decoder and the output unit let it, which no port shows.
+  two cycles after the access cycle of the abort write, or one cycle after it
+  when the write meets an input error that the loader has placed in that cycle
+  (see Where requests meet). A queued job that the loader reaches later
+  finishes in the cycle after the loader's step for it (see Input stream). An
+  aborted job that was loaded or decoding finishes when the decoder and the
+  output unit let it, which no port shows.
 
 Where no port shows the finish, the entry is seen from the cycle after it in
 ``LEVEL``, ``STATUS.COMP_AVAILABLE`` and ``irq`` (see Registers).
@@ -211,11 +213,14 @@ and ``llr_tready`` then stays low. The packet is held rather than lost. When
 the beat is placed:
 
 - a tag equal to the expected job's tag loads that job
-- a tag equal to a later queued job's tag completes the expected job with
-  INPUT_ERROR in the cycle after the placement, and every further job until
-  the matching one in the cycles that follow, one job per cycle, while the
-  beat is held. The beat is placed into the matching job in the cycle in which
-  the last of them completes.
+- a tag equal to a later queued job's tag fails the expected job, and every
+  further job until the matching one, one job per cycle, while the beat is
+  held. The placement is the loader's step for the expected job, and each job
+  after it up to the matching one takes a step of its own in the cycles that
+  follow, rejected and aborted jobs included. A job that the loader fails in
+  its step completes INPUT_ERROR in the cycle after that step. The beat is
+  placed into the matching job in the cycle after the step for the last job
+  before it.
 - a tag that matches no waiting job drops the packet up to its
   ``llr_tlast`` and sets ``STATUS.UNKNOWN_PACKET`` in the cycle after the
   placement
@@ -244,10 +249,13 @@ another one without a gap is therefore placed in cycle N + 1. The conditions
 change as follows:
 
 - A descriptor pushed in access cycle P is the expected job from cycle P + 1.
-- The loader passes over each job rejected at push, and completes each job
-  aborted while queued, in a cycle of its own in which no ``sop`` beat is
-  placed. It reaches a queued job in the cycle after it is done with the job
-  before it.
+- The loader is done with each job in one cycle, its step for that job. For a
+  loaded or failed job this is the cycle in which its last beat or the beat
+  that shows the error is placed. A job rejected at push is passed over, and a
+  job aborted while queued is failed, each in a step of its own in which no
+  ``sop`` beat is placed. The aborted job completes ABORTED in the cycle after
+  that step. The loader reaches a queued job in the cycle after its step for
+  the job before it.
 - A ``sop`` beat that cuts a packet or ends a drop is placed one cycle after it
   reaches the head at the earliest.
 - A side is freed by the decoder, so the cycle of a beat that waits for a side
@@ -257,7 +265,8 @@ A packet of the wrong length fails its job with INPUT_ERROR in the cycle after
 the one in which the beat that shows the error is placed. The loader goes on
 in the cycle of that placement as the error requires (the drop, the freed side
 and the new placement of a ``sop`` beat), whatever status the job completes
-with (see Where requests meet).
+with (see Where requests meet). The rest of a packet dropped after its input
+error does not set ``STATUS.UNKNOWN_PACKET``.
 
 Output stream
 -------------
@@ -466,11 +475,13 @@ Where requests meet
   the input error wins.
 - An abort write whose access cycle is the cycle of the placement that shows
   an input error of the job (one cycle before the input error) completes the
-  job ABORTED in the cycle in which it would have completed INPUT_ERROR. This
-  holds for every kind of input error. When the job had placed no beat
-  because the beat belonged to a later job, its tag is reserved from that
-  cycle, as for a queued job aborted a cycle earlier. In both cases the loader
-  drops, frees and places exactly as it does for the input error.
+  job ABORTED in the cycle in which it would have completed INPUT_ERROR, the
+  cycle after the access cycle. This holds for every kind of input error.
+  When the job had placed no beat, because the beat of that placement
+  belonged to a later job, its tag is reserved from that cycle, as for a
+  queued job aborted a cycle earlier. A beat placed into the job in that
+  cycle counts, so a one-beat packet never reserves its tag. In both cases
+  the loader drops, frees and places exactly as it does for the input error.
 - A completion pop and a new completion in one cycle both take effect.
 - A push in the cycle in which a slot is freed sees the slots as they were at
   the start of the cycle.
@@ -491,11 +502,16 @@ Where requests meet
   write whose access cycle is H or earlier completes the job ABORTED. Neither
   case sets
   ``STATUS.UNKNOWN_PACKET``, and in both the ``sop`` beat is not consumed by
-  the cut job but starts a new placement after its completion.
+  the cut job but is placed again from cycle H + 1, the cycle in which the cut
+  job completes.
 - A reservation and the end of the reservation of another tag in one cycle
   both take effect.
 - When a reservation and the end of the reservation of the same tag fall in
-  one cycle, the tag stays reserved.
+  one cycle, the tag stays reserved. A reservation and the end of every
+  reservation never fall in one cycle, because they follow from different
+  steps of the loader.
+- When a sticky ``STATUS`` bit is set in the cycle of a ``STATUS`` write that
+  clears it, the bit stays set, so the event is not lost.
 - A push in the cycle in which its tag becomes reserved or free sees the
   reservations as they were at the start of the cycle.
 - A loaded job whose abort write has its access cycle in the cycle before
