@@ -666,7 +666,8 @@ Job and half configuration
    next job starts only then. A job switch then costs no more than a half
    switch, as long as a hard-decision buffer is free. A job also waits for its
    buffer while an older job's output or CRC second pass still holds both,
-   which happens when short jobs follow a long one (``p_change_back_to_back``).
+   which happens when short jobs follow a long one
+   (``siso_idle_short_after_long``).
    The AGU sets up its QPP constants in ``LANE_WIDTH + 4`` cycles after
    ``ctrl_job_start`` and shows ``agu_ctrl_ready``. This ends long before half
    0 does, so the controller never waits for it, and its checker asserts it at

@@ -59,6 +59,36 @@ cycle. A flushed half counts only towards the upper bound. At K=6144 in the
 default build (``uc1_throughput`` in ``make test-long``) the two bounds are 14
 cycles apart per half, which is the tolerance of the check.
 
+Idle SISO array while a job waits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``siso_idle_*`` tests count the cycles in which the SISO array is idle
+while a loaded job waits to start. The array is idle outside the runs of the
+busy count above, from the last SISO output of one half to the first SISO
+input of the next. A job is loaded from the second cycle after its tail beat
+is taken, and its waiting cycles are counted from its load or from the last
+SISO output of the job ahead, whichever is later. Idle cycles in which the
+next job still loads are reported apart.
+
+We bound the start of every job from the schedule of the microarchitecture
+notes. A job starts as a half does, so its first SISO input follows the last
+of these events by at most the half latency, which is the largest delay from a
+decision to the next half's first SISO input within a job of the same run:
+
+- the decision of the job ahead, one cycle after its last write-back
+- 64 cycles after the take, which covers the CRC setup of at most 41
+  one-cycle multiplications and the hand-over around it. The take is the
+  later of the job's load and the start of the job ahead.
+- the cycle after the finish of the job two places ahead, which holds the
+  hard-decision buffer that the job gets. Its finish is two cycles after its
+  last beat when it reports an odd number of halves. With an even number the
+  second pass hides it, and the cycle of the completion read is used instead.
+
+The tests print each wait longer than a job switch with its cause, and the
+total by cause. The length of a buffer wait follows from the output and the
+second pass of the job that holds the buffer, which the notes do not time, so
+only these start bounds are asserted.
+
 Test list
 ---------
 
@@ -186,6 +216,16 @@ Decoding
        the rule of the microarchitecture notes, kept in the test apart from
        the model. With early stop off, every change of P is taken while the
        job ahead decodes.
+   * - ``siso_idle_p_change``
+     - The stream of ``p_change_back_to_back`` at the same seed, with the
+       start of every job within the bounds of "Idle SISO array while a job
+       waits" and the idle cycles printed by cause
+   * - ``siso_idle_short_after_long``
+     - One K=6144 job and then 20 K=40 jobs in one packet stream, early stop
+       on, with the same bounds. When the first K=40 job runs one half, the
+       next one waits for the buffer of the long job. With
+       ``+long_iter_m1=0`` the long job ends on an interleaved half, so its
+       second pass holds the buffer.
    * - ``corner_noiseless_6iter``
      - Six iterations on noiseless input
    * - ``pair_long_short``
@@ -545,9 +585,12 @@ CI and are marked (long).
        stop reason is CRC.
    * - Next job without a bubble
      - Half-iteration schedule (microarchitecture)
-     - ``stop_no_bubble``, ``uc1_throughput``
+     - ``stop_no_bubble``, ``uc1_throughput``, ``siso_idle_p_change``,
+       ``siso_idle_short_after_long``
      - The gap between jobs is at most the gap between halves plus 8 cycles,
-       and the gap between halves is at most 39 cycles at W=32.
+       and the gap between halves is at most 39 cycles at W=32. Every job
+       starts within the half latency of the last of the decision ahead, its
+       CRC setup and the release of its hard-decision buffer.
    * - Sustained throughput
      - Half-iteration schedule (microarchitecture)
      - ``uc1_throughput`` (12 blocks, 200 in long)

@@ -315,6 +315,7 @@ class Env {
   int decoding_half_writes() const { return monitor_half_writes_; }
   uint64_t monitor_writes() const { return monitor_writes_total_; }
   const BusyFigure& last_busy_figure();  // of the latest STAT_SISO_BUSY read
+  const std::vector<SisoRun>& siso_runs() const { return siso_runs_; }  // one per half since reset
 
   // statistics
   uint32_t stat_jobs[4] = {0, 0, 0, 0};
