@@ -113,7 +113,7 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Completion spacing, K=6144, 6 iterations, early stop off, 200 blocks back to back | at most 2900 cycles | 2772 cycles (max and mean over 197 spacings) | `make test-long` (`uc1_throughput +blocks=200`) | no |
 | SISO busy over the same window, counted by the testbench from issues and write-backs | at least 85% | at least 90.0% (491,693 of 546,083 cycles). The design's counter read 508,259 (93.1%), within the testbench's bounds of 491,693 to 524,811 | `make test-long` | no |
 | Half period, K=6144, from one half start to the next, within and across jobs | at most 232 cycles (192 plus 40 of overhead) | 231 cycles (gap of 39 cycles after the 192 issue cycles) | `make test-long`, also `make test` on 12 blocks | 12 blocks only |
-| SISO idle while a loaded job waits, K=6144 then 20 jobs of K=40, early stop on | every job starts within the half latency of the decision ahead, its CRC setup and the release of its hard-decision buffer | 270 cycles over 21 jobs: 19 job switches of 9 cycles, 44 for the first job's take and CRC setup, and 55 in which job 2 waits for the buffer of the K=6144 job (46 beyond its switch). With the long job ending on an interleaved half, that wait is 190 cycles (181 beyond its switch) | `make test` (`siso_idle_short_after_long`) | yes |
+| SISO idle while a loaded job waits, K=6144 then 20 jobs of K=40, early stop on | no figure in the requirements. Asserted: every job starts within a half switch of the latest of the decision ahead, its CRC setup and the release of its hard-decision buffer | 270 cycles over 21 jobs: 19 job switches of 9 cycles, 44 for the first job's take and CRC setup, and 55 in which job 2 waits for the buffer of the K=6144 job (46 beyond its switch). With the long job ending on an interleaved half, that wait is 190 cycles (181 beyond its switch) | `make test` (`siso_idle_short_after_long`) | yes |
 | Same over the stream of `p_change_back_to_back` | same | 874 cycles over 66 jobs: 58 job switches of 9 cycles and 8 waits of 44 for the take and CRC setup of a K=6144 job whose packet arrived after the engine went idle. No job waits for a buffer at seed 1 | `make test` (`siso_idle_p_change`) | yes |
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` | no |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` | `make test` only |
@@ -209,7 +209,12 @@ constraints and notes on each block are in `doc/implementation.rst`.
   holds the buffer (`siso_idle_short_after_long`). At S=4 that second pass
   runs over 768 rows and the wait is 771 cycles. In `p_change_back_to_back`
   no job waits for a buffer at seed 1, and one or two jobs wait 46 cycles at
-  seeds 3 to 9. Use case 1 never waits.
+  seeds 3 to 9. Use case 1 never waits. Releasing the buffer at the output's
+  last RAM read instead of its last beat would save 5 of the 46 cycles, and
+  needs the CRC result and the buffer's job record latched against a
+  reallocation under the old job's last beats. A third buffer would remove
+  the wait for two more hard-decision RAMs. Neither is made, because the
+  required throughput (use case 1) is not affected.
 - Hold repair still pads the decoder's own inputs and `rst_n`, whose minimum
   delays are zero, and every unit input whose registers the block's clock
   reaches more than 55.12 ps after the edge. `htd_crc` took 1,993 hold
