@@ -227,13 +227,14 @@ the beat is placed:
 
 A packet of the wrong length completes its job with INPUT_ERROR and frees the
 side. That covers ``llr_tlast`` before the tail beat, ``llr_tlast`` missing on
-the tail beat (the rest is dropped up to the next ``llr_tlast``), a tag change
-inside the packet (the rest is dropped up to ``llr_tlast``), and a ``sop`` beat
-inside the packet, which is not consumed and starts a new placement. A ``sop``
-beat also ends any drop in progress and starts a new placement. A beat
-without ``sop`` outside any packet is accepted, dropped and sets
-``STATUS.UNKNOWN_PACKET`` in the cycle after the beat is placed. A loaded job
-is decoded only after its whole packet, tail included, has arrived.
+the tail beat (the tail beat shows the error, and the rest is dropped up to
+the next ``llr_tlast``), a tag change inside the packet (the rest is dropped
+up to ``llr_tlast``), and a ``sop`` beat inside the packet, which is not
+consumed and starts a new placement. A ``sop`` beat also ends any drop in
+progress and starts a new placement. A beat without ``sop`` outside any packet
+is accepted, placed in the cycle in which it reaches the head and dropped,
+and ``STATUS.UNKNOWN_PACKET`` is set in the cycle after. A loaded job is
+decoded only after its whole packet, tail included, has arrived.
 
 The loader accepts one beat per cycle while it loads or drops.
 
@@ -315,7 +316,7 @@ same cycle as the abort write wins, and the abort then looks for another job.
 The cycle of an input error is the cycle in which the job completes
 INPUT_ERROR (see Input stream).
 An abort that matches no job does nothing else and sets
-``STATUS.ABORT_NO_MATCH``.
+``STATUS.ABORT_NO_MATCH`` in its access cycle.
 
 Reset
 -----
