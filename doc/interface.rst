@@ -205,15 +205,17 @@ first beat has ``sop`` set and no other does, and only the tail beat has
 ``llr_tlast``.
 
 The loader serves the oldest job that waits for input and is neither finished
-nor aborted (the expected job). It takes beats into a two-entry input buffer.
-A beat with ``sop`` set is placed only while an expected job exists and a
-channel buffer side is free. Until then it waits at the head of the buffer,
-so at most two beats of a packet that arrives before its descriptor are taken
-and ``llr_tready`` then stays low. The packet is held rather than lost. When
-the beat is placed:
+nor aborted (the expected job). The later jobs that wait for input and are
+neither finished nor aborted are the waiting jobs, so a job aborted while
+queued is matched by no packet. The loader takes beats into a two-entry input
+buffer. A beat with ``sop`` set is placed only while an expected job exists
+and a channel buffer side is free. Until then it waits at the head of the
+buffer, so at most two beats of a packet that arrives before its descriptor
+are taken and ``llr_tready`` then stays low. The packet is held rather than
+lost. When the beat is placed:
 
 - a tag equal to the expected job's tag loads that job
-- a tag equal to a later queued job's tag fails the expected job, and every
+- a tag equal to a waiting job's tag fails the expected job, and every
   further job until the matching one, one job per cycle, while the beat is
   held. The placement is the loader's step for the expected job, and each job
   after it up to the matching one takes a step of its own in the cycles that
