@@ -420,3 +420,110 @@ first two rows are faults, and the others are cases found sound.
      - None found
      - None needed
      - Every top-level test pinned to the cycle
+
+Loader events from flops
+------------------------
+
+The loader's events to the job ring (finish, tag reservation, end of one or
+every reservation, unknown packet) were decided from the ring's flags of the
+same cycle and applied by the ring in that cycle, which made a combinational
+round trip through both units. The fix of the earlier section gave that chain
+a budget of its own, and the loader's layout missed it. Now the loader keeps
+every decision in its cycle, writes the events into one register, and the
+ring applies them in the next cycle. An abort write in the cycle of a decided
+input error completes the job ABORTED, and reserves its tag when the job had
+placed no beat. Before the RTL, the plan of the change was worked cycle by
+cycle against the requirements and the interface. The first six rows are
+faults in the plan and its specification text, and the others are cases found
+sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - An abort write in the loader's decision cycle of an input error. The
+       plan gave every abort of a loading or reached job a finish two cycles
+       after the write, but the ring converts this one a cycle after it, so
+       ``irq`` and the start of a passed-over job's reservation were stated a
+       cycle late.
+     - Specification
+     - The job flow gives one cycle after the write for this meet, and the
+       reservation starts in the cycle of the ABORTED completion.
+     - ``abort_sweep_input_error``, ``abort_sweep_later_tag``
+   * - A later job's packet passes over a job rejected at push. The plan tied
+       the placement into the matching job to the finish of the last job
+       passed over, and a rejected job has no finish in that sequence, so the
+       placement and the end of every reservation were stated a cycle early.
+     - Specification
+     - The interface counts the loader's steps. Every job before the matching
+       one takes a step, rejected and aborted jobs included, a failed job
+       completes in the cycle after its step, and the beat is placed in the
+       cycle after the last step.
+     - ``later_tag_with_rejected``
+   * - Placements tied to a completion. The ``sop`` beat of a cut "starts a
+       new placement after its completion", and a queued aborted job is
+       completed "in a cycle of its own". With the finish a cycle after the
+       step, both read two ways, and an abort of the next job or a push of a
+       reserved tag then differs by a cycle.
+     - Specification
+     - The cut ``sop`` is placed again from H + 1, the cycle of the cut job's
+       completion, and a queued aborted job is failed in a step of its own and
+       completes in the cycle after.
+     - ``sop_cut_abort_next``, ``tag_reserve_stale_sweep``
+   * - A one-beat packet for the expected job with an abort in its placement
+       cycle. If "placed no beat" ignored the beat of that cycle, the tag would
+       be reserved in the cycle that ends every reservation.
+     - Specification, tag wrongly reserved
+     - The beat of the placement cycle counts, so a one-beat packet never
+       reserves its tag. The loader sets the event's no-beat bit only for a
+       job passed over for a later job's packet. A reservation and the end of
+       every reservation come from different loader steps and never meet.
+     - ``tag_reserve_one_beat``
+   * - The rest of a packet dropped after its input error. The interface did
+       not say whether it sets ``STATUS.UNKNOWN_PACKET``, and the new meet
+       would let an ABORTED job set it, which the abort rules forbid.
+     - Specification
+     - The drop after an input error never sets ``STATUS.UNKNOWN_PACKET``.
+     - ``abort_sweep_input_error``
+   * - The set of ``STATUS.UNKNOWN_PACKET`` and a ``STATUS`` write that clears
+       it in one cycle had no stated outcome, and the strobe rule of
+       ``STATUS`` was not stated.
+     - Specification
+     - The set wins, as the register file already did, and writes honour the
+       strobes on ``STATUS``.
+     - ``reg_status_clear_at_set``, ``reg_status_strobes``
+   * - Abort writes of the loading job from two cycles before its input error
+       to the cycle after, for every kind of input error. A write up to the
+       cycle before the decision is seen by the loader, one in the decision
+       cycle is converted by the ring, and one in the application cycle meets
+       the finish, which wins. No job finishes twice, because the loader's
+       pointer has left the job when its flag becomes visible.
+     - None found
+     - None needed
+     - ``abort_sweep_input_error``, ``abort_at_input_error``,
+       ``abort_at_sop_cut``
+   * - A push of a reserved tag in the cycles around the reservation. A push
+       in the cycle the reservation starts is accepted, one after it is
+       rejected. For a job that the loader has already reached, the first
+       access after its abort write is now accepted where it was rejected, so
+       a stale packet could load into that new job. This needs a push of a tag
+       whose job has not completed, which the interface already rules out.
+     - None found
+     - None needed
+     - ``tag_reserve_stale_sweep``, ``later_tag_with_rejected``
+   * - A loader finish while the completion FIFO holds 16 entries. The ring
+       applies the event regardless, and the completion waits in its slot.
+     - None found
+     - None needed
+     - ``reg_fifo_full_decoded``, ``comp_full_at_take``
+   * - Reset in the cycle in which an event is decided or applied. The event
+       register is reset with the ring, so the event is lost together with
+       the slots, the FIFO and the reservations. No test resets in exactly
+       these cycles.
+     - None found
+     - None needed
+     - ``reset_mid_traffic``, ``make gate-reset``
