@@ -536,7 +536,7 @@ Unit interfaces
 
 All units share ``clk`` and the synchronized active-low reset ``rst_n``. Names
 follow ``source_destination_meaning``. ``ctrl_*`` broadcasts come from
-``htd_iter_ctrl``, ``regs_*`` from the job ring in ``htd_regs``,
+``htd_iter_ctrl``, ``ring_*`` from the job ring in ``htd_regs``,
 ``agu_issue`` from ``htd_qpp_agu`` and ``siso_out`` from ``htd_siso_array``.
 Struct types are in ``htd_pkg``.
 
@@ -546,13 +546,14 @@ Job ring (``htd_job_ring`` in ``htd_regs``)
    order whatever unit finishes a job. The push stores the job's geometry
    (``geom_t``: log2 P, ``M`` and the last radix-4 step, from ``job_geometry``
    of the staged K) with the descriptor, and no unit derives P from K after
-   that. The ring exports ``regs_slot_tag[16]``, ``regs_slot_done[16]``,
-   ``regs_slot_abort[16]`` and ``regs_q_tail`` (5-bit pointer with wrap bit),
-   all from flops, and serves the slot entries through registered read ports.
-   Units finish a slot with ``*_regs_finish_valid`` and ``*_regs_finish``
+   that. The ring exports ``ring_loader_slot_tag[16]``,
+   ``ring_loader_slot_done[16]``, ``ring_slot_abort[16]`` (also read by the
+   controller) and ``ring_loader_tail`` (5-bit pointer with wrap bit), all
+   from flops, and serves the slot entries through registered read ports.
+   Units finish a slot with ``*_ring_finish_valid`` and ``*_ring_finish``
    (``finish_t``), and several units may finish different slots in one cycle.
    A rejected descriptor is finished at push. ``htd_iter_ctrl`` marks a slot
-   decided with ``ctrl_regs_decide_valid`` and ``ctrl_regs_decide_slot``. They
+   decided with ``ctrl_ring_decide_valid`` and ``ctrl_ring_decide_slot``. They
    are driven in the cycle of the decision, from the controller's flops, the
    half results of the extrinsic memory and the CRC unit, and the slot's abort
    flag. An abort marks the oldest live slot with the tag that is not done,
@@ -572,23 +573,23 @@ Ring read ports
         - Type
         - Direction
         - Meaning
-      * - ``loader_regs_read_slot``
+      * - ``loader_ring_read_slot``
         - ``slot_t``
         - in
         - Slot the loader expects input for
-      * - ``regs_loader_cur``
+      * - ``ring_loader_cur``
         - ``load_entry_t``
         - out
         - Tag, log2 P and ``M`` of the slot named in the previous cycle
-      * - ``regs_loader_next``
+      * - ``ring_loader_next``
         - ``load_entry_t``
         - out
         - The same for the slot above it, with a 4-bit wrap
-      * - ``loader_regs_job_slot``
+      * - ``loader_ring_job_slot``
         - ``slot_t``
         - in
         - Slot of the job offered to the controller (``loader_ctrl_job_slot``)
-      * - ``regs_ctrl_next``
+      * - ``ring_ctrl_next``
         - ``slot_entry_t``
         - out
         - Descriptor and geometry of the slot named in the previous cycle
@@ -598,13 +599,13 @@ Ring read ports
    the same cycle. It then holds what a plain read would return one cycle
    later, and a job pushed in cycle P can be read from P+1. The expected
    pointer moves by at most one slot per cycle. In the cycle after a move the
-   loader uses ``regs_loader_next``, and otherwise ``regs_loader_cur``, which
+   loader uses ``ring_loader_next``, and otherwise ``ring_loader_cur``, which
    in both cases is the entry of its current expected slot. The tag for the
    tag check and the reservation, ``log2p`` and ``seg_len`` all come from
    these registers. A packet for a later job is recognised from
-   ``regs_slot_tag[16]`` with ``regs_slot_done``, ``regs_slot_abort`` and
-   ``regs_q_tail``. The controller port has no bypass, because a push never
-   writes a live slot.
+   ``ring_loader_slot_tag[16]`` with ``ring_loader_slot_done``,
+   ``ring_slot_abort`` and ``ring_loader_tail``. The controller port has no
+   bypass, because a push never writes a live slot.
 
 Loader to controller
    ``loader_ctrl_job_valid``, ``loader_ctrl_job_slot``, ``loader_ctrl_job_side``
@@ -616,7 +617,7 @@ Loader to controller
    job on side 0. A side's slot is set when its load starts, so an offered
    job's slot is already shown in the cycle before, unless a take happened in
    that cycle. The controller never takes in two cycles in a row, so the ring
-   can register ``regs_ctrl_next`` for ``loader_ctrl_job_slot`` a cycle ahead
+   can register ``ring_ctrl_next`` for ``loader_ctrl_job_slot`` a cycle ahead
    of the take.
 
    Every ``htd_llr_loader`` output leaves a flop except the following.
@@ -630,8 +631,8 @@ Loader to controller
         - Decoded from the input FIFO's count flops and gated by the
           ``reset_loader_in_service`` flop. A register would delay the first
           ready after reset by a cycle.
-      * - ``loader_regs_finish*``, ``loader_regs_reserve*``,
-          ``loader_regs_free*``, ``loader_regs_unknown_packet``
+      * - ``loader_ring_finish*``, ``loader_ring_reserve*``,
+          ``loader_ring_free*``, ``loader_ring_unknown_packet``
         - Decided from the ring flags and the head beat of the same cycle.
           The specification fixes the cycles of INPUT_ERROR, of queued-abort
           completions, of tag reservations and of UNKNOWN_PACKET, and an abort
@@ -641,26 +642,26 @@ Loader to controller
    them their own input budget at ``htd_regs``. They arrive at 60% of the
    period, the end of the loader's 40% output budget, and the ring has the
    remaining 40% for its logic behind them. The other ring inputs, among them
-   ``loader_regs_read_slot`` and ``loader_regs_job_slot``, keep the common
+   ``loader_ring_read_slot`` and ``loader_ring_job_slot``, keep the common
    input budget of 40%.
 
 Job and half configuration
    ``ctrl_job_cfg`` (``job_cfg_t``) holds the decoding job and changes only with
    the one-cycle ``ctrl_job_start``. ``ctrl_half_cfg`` (``half_cfg_t``) changes
    only with ``ctrl_half_start``. The controller takes the next loaded job while
-   the current one decodes. In the take cycle it captures ``regs_ctrl_next``
+   the current one decodes. In the take cycle it captures ``ring_ctrl_next``
    with the loader's slot and side, and from the next cycle it presents the job
    on ``ctrl_next_cfg`` with a ``ctrl_next_setup`` pulse. ``ctrl_next_cfg``
    comes from flops only, with the buffer the job will get at its start. The
    capture relies on two facts, which the checkers assert:
 
    * ``loader_ctrl_job_slot`` holds its value in the cycle before a take, which
-     makes ``regs_ctrl_next`` the entry of the slot taken.
+     makes ``ring_ctrl_next`` the entry of the slot taken.
    * The entry of a live slot never changes, because a push writes only a free
      slot.
 
    The abort flags of the next job and of the decoding job are selected from
-   ``regs_slot_abort`` by the controller's own slot flops, and an abort is seen
+   ``ring_slot_abort`` by the controller's own slot flops, and an abort is seen
    in the cycle after its write. The CRC unit prepares the next job's constants
    in the background and shows ``crc_ctrl_ready`` when they are done, and the
    next job starts only then. A job switch then costs no more than a half

@@ -7,12 +7,12 @@ module htd_iter_ctrl
     input logic rst_n,
 
     // JOB RING
-    input  slot_entry_t                   regs_ctrl_next,
-    input  logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
-    output logic                          ctrl_regs_finish_valid,
-    output finish_t                       ctrl_regs_finish,
-    output logic                          ctrl_regs_decide_valid,
-    output slot_t                         ctrl_regs_decide_slot,
+    input  slot_entry_t                   ring_ctrl_next,
+    input  logic        [QUEUE_DEPTH-1:0] ring_slot_abort,
+    output logic                          ctrl_ring_finish_valid,
+    output finish_t                       ctrl_ring_finish,
+    output logic                          ctrl_ring_decide_valid,
+    output slot_t                         ctrl_ring_decide_slot,
     output logic                          ctrl_regs_half_done,
 
     // LOADER
@@ -104,7 +104,7 @@ module htd_iter_ctrl
   job_rec_t rec_base;
 
   // NEXT JOB CONFIGURATION
-  assign next_aborted = regs_slot_abort[next_slot_q];
+  assign next_aborted = ring_slot_abort[next_slot_q];
 
   always_comb begin
     next_cfg = '0;
@@ -142,7 +142,7 @@ module htd_iter_ctrl
   // here is the one of the slot taken.
   always_ff @(posedge clk) begin
     if (next_take) begin
-      next_entry_q <= regs_ctrl_next;
+      next_entry_q <= ring_ctrl_next;
     end
   end
 
@@ -159,7 +159,7 @@ module htd_iter_ctrl
   // HALF SEQUENCING
   assign half_interleaved = half_q[0];
   assign half_last = half_count_t'({job_cfg_q.desc.iter_m1, 1'b1});
-  assign job_aborted = regs_slot_abort[job_cfg_q.slot];
+  assign job_aborted = ring_slot_abort[job_cfg_q.slot];
 
   // HALF RESULT
   // Results are used in the cycle they arrive, so a continuing job issues its
@@ -301,8 +301,8 @@ module htd_iter_ctrl
 
   // The ring sees the decision in its own cycle, so an abort written in that
   // cycle already skips the decided job.
-  assign ctrl_regs_decide_valid = decide_fire;
-  assign ctrl_regs_decide_slot = job_cfg_q.slot;
+  assign ctrl_ring_decide_valid = decide_fire;
+  assign ctrl_ring_decide_slot = job_cfg_q.slot;
 
   // BUFFER RECORD
   always_comb begin
@@ -362,8 +362,8 @@ module htd_iter_ctrl
     if (!rst_n) begin
       ctrl_loader_release_valid <= 1'b0;
       ctrl_loader_release_side <= 1'b0;
-      ctrl_regs_finish_valid <= 1'b0;
-      ctrl_regs_finish <= '0;
+      ctrl_ring_finish_valid <= 1'b0;
+      ctrl_ring_finish <= '0;
     end else begin
       ctrl_loader_release_valid <= decide_fire || abort_fire || next_drop;
       if (decide_fire || abort_fire) begin
@@ -371,12 +371,12 @@ module htd_iter_ctrl
       end else begin
         ctrl_loader_release_side <= next_side_q;
       end
-      ctrl_regs_finish_valid <= next_drop;
-      ctrl_regs_finish.slot <= next_slot_q;
-      ctrl_regs_finish.status <= STATUS_ABORTED;
-      ctrl_regs_finish.halves <= '0;
-      ctrl_regs_finish.crc_pass <= 1'b0;
-      ctrl_regs_finish.stop <= STOP_NONE;
+      ctrl_ring_finish_valid <= next_drop;
+      ctrl_ring_finish.slot <= next_slot_q;
+      ctrl_ring_finish.status <= STATUS_ABORTED;
+      ctrl_ring_finish.halves <= '0;
+      ctrl_ring_finish.crc_pass <= 1'b0;
+      ctrl_ring_finish.stop <= STOP_NONE;
     end
   end
 

@@ -21,34 +21,34 @@ module htd_job_ring
     output completion_t ring_comp_data,
 
     // SLOT STATE
-    output tag_t  [QUEUE_DEPTH-1:0] regs_slot_tag,
-    output logic  [QUEUE_DEPTH-1:0] regs_slot_done,
-    output logic  [QUEUE_DEPTH-1:0] regs_slot_abort,
-    output qptr_t                   regs_q_tail,
+    output tag_t  [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
+    output logic  [QUEUE_DEPTH-1:0] ring_loader_slot_done,
+    output logic  [QUEUE_DEPTH-1:0] ring_slot_abort,
+    output qptr_t                   ring_loader_tail,
 
     // READ PORTS
-    input  slot_t       loader_regs_read_slot,
-    output load_entry_t regs_loader_cur,
-    output load_entry_t regs_loader_next,
-    input  slot_t       loader_regs_job_slot,
-    output slot_entry_t regs_ctrl_next,
+    input  slot_t       loader_ring_read_slot,
+    output load_entry_t ring_loader_cur,
+    output load_entry_t ring_loader_next,
+    input  slot_t       loader_ring_job_slot,
+    output slot_entry_t ring_ctrl_next,
 
     // FINISH EVENTS
-    input logic    loader_regs_finish_valid,
-    input finish_t loader_regs_finish,
-    input logic    ctrl_regs_finish_valid,
-    input finish_t ctrl_regs_finish,
-    input logic    output_regs_finish_valid,
-    input finish_t output_regs_finish,
-    input logic    ctrl_regs_decide_valid,
-    input slot_t   ctrl_regs_decide_slot,
+    input logic    loader_ring_finish_valid,
+    input finish_t loader_ring_finish,
+    input logic    ctrl_ring_finish_valid,
+    input finish_t ctrl_ring_finish,
+    input logic    output_ring_finish_valid,
+    input finish_t output_ring_finish,
+    input logic    ctrl_ring_decide_valid,
+    input slot_t   ctrl_ring_decide_slot,
 
     // TAG RESERVATIONS
-    input logic loader_regs_reserve_valid,
-    input tag_t loader_regs_reserve_tag,
-    input logic loader_regs_free_valid,
-    input tag_t loader_regs_free_tag,
-    input logic loader_regs_free_all
+    input logic loader_ring_reserve_valid,
+    input tag_t loader_ring_reserve_tag,
+    input logic loader_ring_free_valid,
+    input tag_t loader_ring_free_tag,
+    input logic loader_ring_free_all
 );
 
   localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH;
@@ -164,10 +164,10 @@ module htd_job_ring
   // the abort passes over that job and looks for another.
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      decide_onehot[i] = ctrl_regs_decide_valid && (ctrl_regs_decide_slot == slot_t'(i));
-      slot_finishing[i] = (loader_regs_finish_valid && (loader_regs_finish.slot == slot_t'(i)))
-          || (ctrl_regs_finish_valid && (ctrl_regs_finish.slot == slot_t'(i)))
-          || (output_regs_finish_valid && (output_regs_finish.slot == slot_t'(i)));
+      decide_onehot[i] = ctrl_ring_decide_valid && (ctrl_ring_decide_slot == slot_t'(i));
+      slot_finishing[i] = (loader_ring_finish_valid && (loader_ring_finish.slot == slot_t'(i)))
+          || (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i)))
+          || (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i)));
       abort_candidate[i] = slot_live[i]
           && !slot_done_q[i]
           && !slot_finishing[i]
@@ -229,12 +229,12 @@ module htd_job_ring
       if (slot_push[i]) begin
         slot_result_d[i] = push_result;
         slot_result_write[i] = push_reject;
-      end else if (loader_regs_finish_valid && (loader_regs_finish.slot == slot_t'(i))) begin
-        slot_result_d[i] = finish_result(loader_regs_finish);
-      end else if (ctrl_regs_finish_valid && (ctrl_regs_finish.slot == slot_t'(i))) begin
-        slot_result_d[i] = finish_result(ctrl_regs_finish);
-      end else if (output_regs_finish_valid && (output_regs_finish.slot == slot_t'(i))) begin
-        slot_result_d[i] = finish_result(output_regs_finish);
+      end else if (loader_ring_finish_valid && (loader_ring_finish.slot == slot_t'(i))) begin
+        slot_result_d[i] = finish_result(loader_ring_finish);
+      end else if (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i))) begin
+        slot_result_d[i] = finish_result(ctrl_ring_finish);
+      end else if (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i))) begin
+        slot_result_d[i] = finish_result(output_ring_finish);
       end else begin
         slot_result_d[i] = slot_result_q[i];
         slot_result_write[i] = 1'b0;
@@ -293,9 +293,9 @@ module htd_job_ring
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      reserve_set[t] = loader_regs_reserve_valid && (loader_regs_reserve_tag == tag_t'(t));
-      reserve_free[t] = loader_regs_free_all
-          || (loader_regs_free_valid && (loader_regs_free_tag == tag_t'(t)));
+      reserve_set[t] = loader_ring_reserve_valid && (loader_ring_reserve_tag == tag_t'(t));
+      reserve_free[t] = loader_ring_free_all
+          || (loader_ring_free_valid && (loader_ring_free_tag == tag_t'(t)));
     end
   end
 
@@ -326,13 +326,13 @@ module htd_job_ring
   load_entry_t loader_next_q;
   slot_entry_t ctrl_next_q;
 
-  assign read_next_slot  = loader_regs_read_slot + 1'b1;
+  assign read_next_slot  = loader_ring_read_slot + 1'b1;
   assign push_load_entry = load_entry(apb_ring_push_desc.tag, push_geom);
 
   always_comb begin
     loader_cur_d =
-        load_entry(slot_desc_q[loader_regs_read_slot].tag, slot_geom_q[loader_regs_read_slot]);
-    if (slot_push[loader_regs_read_slot]) begin
+        load_entry(slot_desc_q[loader_ring_read_slot].tag, slot_geom_q[loader_ring_read_slot]);
+    if (slot_push[loader_ring_read_slot]) begin
       loader_cur_d = push_load_entry;
     end
     loader_next_d = load_entry(slot_desc_q[read_next_slot].tag, slot_geom_q[read_next_slot]);
@@ -344,23 +344,23 @@ module htd_job_ring
   always_ff @(posedge clk) begin
     loader_cur_q <= loader_cur_d;
     loader_next_q <= loader_next_d;
-    ctrl_next_q.desc <= slot_desc_q[loader_regs_job_slot];
-    ctrl_next_q.geom <= slot_geom_q[loader_regs_job_slot];
+    ctrl_next_q.desc <= slot_desc_q[loader_ring_job_slot];
+    ctrl_next_q.geom <= slot_geom_q[loader_ring_job_slot];
   end
 
   // OUTPUTS
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      regs_slot_tag[i] = slot_desc_q[i].tag;
+      ring_loader_slot_tag[i] = slot_desc_q[i].tag;
     end
   end
 
-  assign regs_slot_done = slot_done_q;
-  assign regs_slot_abort = slot_abort_q;
-  assign regs_q_tail = tail_q;
-  assign regs_loader_cur = loader_cur_q;
-  assign regs_loader_next = loader_next_q;
-  assign regs_ctrl_next = ctrl_next_q;
+  assign ring_loader_slot_done = slot_done_q;
+  assign ring_slot_abort = slot_abort_q;
+  assign ring_loader_tail = tail_q;
+  assign ring_loader_cur = loader_cur_q;
+  assign ring_loader_next = loader_next_q;
+  assign ring_ctrl_next = ctrl_next_q;
   assign ring_apb_full = ring_full;
   assign ring_apb_used = ring_used;
 

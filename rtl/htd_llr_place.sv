@@ -17,21 +17,21 @@ module htd_llr_place
     output logic place_fifo_pop,
 
     // JOB RING
-    input  tag_t        [QUEUE_DEPTH-1:0] regs_slot_tag,
-    input  logic        [QUEUE_DEPTH-1:0] regs_slot_done,
-    input  logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input  qptr_t                         regs_q_tail,
-    output slot_t                         loader_regs_read_slot,
-    input  load_entry_t                   regs_loader_cur,
-    input  load_entry_t                   regs_loader_next,
-    output logic                          loader_regs_finish_valid,
-    output finish_t                       loader_regs_finish,
-    output logic                          loader_regs_reserve_valid,
-    output tag_t                          loader_regs_reserve_tag,
-    output logic                          loader_regs_free_valid,
-    output tag_t                          loader_regs_free_tag,
-    output logic                          loader_regs_free_all,
-    output logic                          loader_regs_unknown_packet,
+    input  tag_t        [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
+    input  logic        [QUEUE_DEPTH-1:0] ring_loader_slot_done,
+    input  logic        [QUEUE_DEPTH-1:0] ring_slot_abort,
+    input  qptr_t                         ring_loader_tail,
+    output slot_t                         loader_ring_read_slot,
+    input  load_entry_t                   ring_loader_cur,
+    input  load_entry_t                   ring_loader_next,
+    output logic                          loader_ring_finish_valid,
+    output finish_t                       loader_ring_finish,
+    output logic                          loader_ring_reserve_valid,
+    output tag_t                          loader_ring_reserve_tag,
+    output logic                          loader_ring_free_valid,
+    output tag_t                          loader_ring_free_tag,
+    output logic                          loader_ring_free_all,
+    output logic                          loader_ring_unknown_packet,
 
     // LOADED JOB HAND-OVER
     output logic  loader_ctrl_job_valid,
@@ -102,10 +102,10 @@ module htd_llr_place
   logic expected_live;
 
   assign expected_slot  = expected_q[SLOT_WIDTH-1:0];
-  assign expected_entry = advanced_q ? regs_loader_next : regs_loader_cur;
-  assign expected_valid = (expected_q != regs_q_tail);
-  assign expected_done  = regs_slot_done[expected_slot];
-  assign expected_abort = regs_slot_abort[expected_slot];
+  assign expected_entry = advanced_q ? ring_loader_next : ring_loader_cur;
+  assign expected_valid = (expected_q != ring_loader_tail);
+  assign expected_done  = ring_loader_slot_done[expected_slot];
+  assign expected_abort = ring_slot_abort[expected_slot];
   assign expected_live  = expected_valid && !expected_done && !expected_abort;
 
   // LATER JOB WITH THE BEAT TAG
@@ -113,7 +113,7 @@ module htd_llr_place
   logic [QUEUE_DEPTH-1:0] later_hit;
   logic later_match;
 
-  assign waiting_count = regs_q_tail - expected_q;
+  assign waiting_count = ring_loader_tail - expected_q;
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
@@ -121,9 +121,9 @@ module htd_llr_place
       distance = slot_t'(i) - expected_slot;
       later_hit[i] = (distance != '0)
           && (qptr_t'(distance) < waiting_count)
-          && !regs_slot_done[i]
-          && !regs_slot_abort[i]
-          && (regs_slot_tag[i] == fifo_place_tag);
+          && !ring_loader_slot_done[i]
+          && !ring_slot_abort[i]
+          && (ring_loader_slot_tag[i] == fifo_place_tag);
     end
   end
 
@@ -341,20 +341,20 @@ module htd_llr_place
   end
 
   // OUTPUTS
-  assign loader_regs_finish_valid = finish_valid;
-  assign loader_regs_finish.slot = expected_slot;
-  assign loader_regs_finish.status = finish_status;
-  assign loader_regs_finish.halves = '0;
-  assign loader_regs_finish.crc_pass = 1'b0;
-  assign loader_regs_finish.stop = STOP_NONE;
-  assign loader_regs_reserve_valid = reserve_valid;
-  assign loader_regs_reserve_tag = expected_entry.tag;
-  assign loader_regs_free_valid = free_valid;
-  assign loader_regs_free_tag = fifo_place_tag;
-  assign loader_regs_free_all = free_all;
-  assign loader_regs_unknown_packet = unknown_packet;
+  assign loader_ring_finish_valid = finish_valid;
+  assign loader_ring_finish.slot = expected_slot;
+  assign loader_ring_finish.status = finish_status;
+  assign loader_ring_finish.halves = '0;
+  assign loader_ring_finish.crc_pass = 1'b0;
+  assign loader_ring_finish.stop = STOP_NONE;
+  assign loader_ring_reserve_valid = reserve_valid;
+  assign loader_ring_reserve_tag = expected_entry.tag;
+  assign loader_ring_free_valid = free_valid;
+  assign loader_ring_free_tag = fifo_place_tag;
+  assign loader_ring_free_all = free_all;
+  assign loader_ring_unknown_packet = unknown_packet;
 
-  assign loader_regs_read_slot = expected_slot;
+  assign loader_ring_read_slot = expected_slot;
 
   assign loader_ctrl_job_valid = job_valid_q;
   assign loader_ctrl_job_slot = job_slot_q;

@@ -28,8 +28,8 @@ module htd_output
     output hd_buf_t                       output_ext_release_buf,
 
     // COMPLETION
-    output logic    output_regs_finish_valid,
-    output finish_t output_regs_finish
+    output logic    output_ring_finish_valid,
+    output finish_t output_ring_finish
 );
 
   // A chunk is one lane's even and odd word at one address, interleaved into 64 positions.
@@ -223,8 +223,8 @@ module htd_output
 
   assign output_ext_release_valid = (state_q == OUT_FINISH);
   assign output_ext_release_buf = buf_ptr_q;
-  assign output_regs_finish_valid = (state_q == OUT_FINISH);
-  assign output_regs_finish = '{
+  assign output_ring_finish_valid = (state_q == OUT_FINISH);
+  assign output_ring_finish = '{
           slot: job_slot_q,
           status: job_status_q,
           halves: job_halves_q,

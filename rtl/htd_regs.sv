@@ -22,33 +22,33 @@ module htd_regs
     output logic                        irq,
 
     // JOB RING
-    output tag_t        [QUEUE_DEPTH-1:0] regs_slot_tag,
-    output logic        [QUEUE_DEPTH-1:0] regs_slot_done,
-    output logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
-    output qptr_t                         regs_q_tail,
-    input  slot_t                         loader_regs_read_slot,
-    output load_entry_t                   regs_loader_cur,
-    output load_entry_t                   regs_loader_next,
-    input  slot_t                         loader_regs_job_slot,
-    output slot_entry_t                   regs_ctrl_next,
+    output tag_t        [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
+    output logic        [QUEUE_DEPTH-1:0] ring_loader_slot_done,
+    output logic        [QUEUE_DEPTH-1:0] ring_slot_abort,
+    output qptr_t                         ring_loader_tail,
+    input  slot_t                         loader_ring_read_slot,
+    output load_entry_t                   ring_loader_cur,
+    output load_entry_t                   ring_loader_next,
+    input  slot_t                         loader_ring_job_slot,
+    output slot_entry_t                   ring_ctrl_next,
 
     // FINISH EVENTS
-    input logic    loader_regs_finish_valid,
-    input finish_t loader_regs_finish,
-    input logic    ctrl_regs_finish_valid,
-    input finish_t ctrl_regs_finish,
-    input logic    output_regs_finish_valid,
-    input finish_t output_regs_finish,
-    input logic    ctrl_regs_decide_valid,
-    input slot_t   ctrl_regs_decide_slot,
+    input logic    loader_ring_finish_valid,
+    input finish_t loader_ring_finish,
+    input logic    ctrl_ring_finish_valid,
+    input finish_t ctrl_ring_finish,
+    input logic    output_ring_finish_valid,
+    input finish_t output_ring_finish,
+    input logic    ctrl_ring_decide_valid,
+    input slot_t   ctrl_ring_decide_slot,
 
     // LOADER EVENTS
-    input logic loader_regs_reserve_valid,
-    input tag_t loader_regs_reserve_tag,
-    input logic loader_regs_free_valid,
-    input tag_t loader_regs_free_tag,
-    input logic loader_regs_free_all,
-    input logic loader_regs_unknown_packet,
+    input logic loader_ring_reserve_valid,
+    input tag_t loader_ring_reserve_tag,
+    input logic loader_ring_free_valid,
+    input tag_t loader_ring_free_tag,
+    input logic loader_ring_free_all,
+    input logic loader_ring_unknown_packet,
 
     // STATISTICS
     input logic siso_regs_busy,
@@ -131,9 +131,7 @@ module htd_regs
   logic apb_full_strobe;
   logic apb_error;
   reg_e apb_reg;
-  reg_e apb_reg_q;
   stat_e apb_stat;
-  stat_e apb_stat_q;
   logic [WORD_ADDR_WIDTH-1:0] apb_word;
 
   assign apb_access = apb_psel && apb_penable;
@@ -143,17 +141,8 @@ module htd_regs
   assign apb_word = apb_paddr[APB_ADDR_WIDTH-1:2];
   assign apb_stat = stat_e'(apb_word[2:0]);
 
-  // The decode is registered in the setup phase, while the address is already
-  // stable, so the access phase only selects and the read path stays short. The
-  // flops have no reset because a setup phase may fall in the last reset cycle
-  // and the access in the first cycle after it.
-  always_ff @(posedge clk) begin
-    if (apb_psel && !apb_penable) begin
-      apb_reg_q  <= apb_reg;
-      apb_stat_q <= apb_stat;
-    end
-  end
-
+  // The decode is taken in the access phase from the address, which APB holds stable from the
+  // setup phase. A registered decode would lose a setup phase that falls in the last reset cycle.
   always_comb begin
     unique case (apb_word)
       WORD_ADDR_WIDTH'(12'h000 >> 2): apb_reg = REG_ID;
@@ -228,19 +217,19 @@ module htd_regs
   logic completion_read;
   logic stat_clear;
 
-  assign push_request = apb_write && (apb_reg_q == REG_DESC_PUSH) && apb_full_strobe;
+  assign push_request = apb_write && (apb_reg == REG_DESC_PUSH) && apb_full_strobe;
   assign push_fire = push_request && !ring_full;
-  assign abort_fire = apb_write && (apb_reg_q == REG_ABORT) && apb_full_strobe;
+  assign abort_fire = apb_write && (apb_reg == REG_ABORT) && apb_full_strobe;
   assign retire_fire = comp_push_valid && comp_push_ready;
-  assign completion_read = apb_read && (apb_reg_q == REG_COMPLETION);
+  assign completion_read = apb_read && (apb_reg == REG_COMPLETION);
   assign comp_pop_ready = completion_read;
-  assign stat_clear = apb_write && (apb_reg_q == REG_STAT_CLEAR) && apb_full_strobe
+  assign stat_clear = apb_write && (apb_reg == REG_STAT_CLEAR) && apb_full_strobe
       && stat_clear_word.all;
 
   // ERROR RESPONSE
   always_comb begin
     apb_error = 1'b0;
-    unique case (apb_reg_q)
+    unique case (apb_reg)
       REG_NONE: apb_error = 1'b1;
       REG_ID, REG_CONFIG, REG_LEVEL, REG_STAT: apb_error = apb_pwrite;
       REG_COMPLETION: apb_error = apb_pwrite || !comp_pop_valid;
@@ -285,28 +274,28 @@ module htd_regs
       .ring_comp_valid          (comp_push_valid),
       .comp_ring_ready          (comp_push_ready),
       .ring_comp_data           (comp_push_data),
-      .regs_slot_tag            (regs_slot_tag),
-      .regs_slot_done           (regs_slot_done),
-      .regs_slot_abort          (regs_slot_abort),
-      .regs_q_tail              (regs_q_tail),
-      .loader_regs_read_slot    (loader_regs_read_slot),
-      .regs_loader_cur          (regs_loader_cur),
-      .regs_loader_next         (regs_loader_next),
-      .loader_regs_job_slot     (loader_regs_job_slot),
-      .regs_ctrl_next           (regs_ctrl_next),
-      .loader_regs_finish_valid (loader_regs_finish_valid),
-      .loader_regs_finish       (loader_regs_finish),
-      .ctrl_regs_finish_valid   (ctrl_regs_finish_valid),
-      .ctrl_regs_finish         (ctrl_regs_finish),
-      .output_regs_finish_valid (output_regs_finish_valid),
-      .output_regs_finish       (output_regs_finish),
-      .ctrl_regs_decide_valid   (ctrl_regs_decide_valid),
-      .ctrl_regs_decide_slot    (ctrl_regs_decide_slot),
-      .loader_regs_reserve_valid(loader_regs_reserve_valid),
-      .loader_regs_reserve_tag  (loader_regs_reserve_tag),
-      .loader_regs_free_valid   (loader_regs_free_valid),
-      .loader_regs_free_tag     (loader_regs_free_tag),
-      .loader_regs_free_all     (loader_regs_free_all)
+      .ring_loader_slot_tag     (ring_loader_slot_tag),
+      .ring_loader_slot_done    (ring_loader_slot_done),
+      .ring_slot_abort          (ring_slot_abort),
+      .ring_loader_tail         (ring_loader_tail),
+      .loader_ring_read_slot    (loader_ring_read_slot),
+      .ring_loader_cur          (ring_loader_cur),
+      .ring_loader_next         (ring_loader_next),
+      .loader_ring_job_slot     (loader_ring_job_slot),
+      .ring_ctrl_next           (ring_ctrl_next),
+      .loader_ring_finish_valid (loader_ring_finish_valid),
+      .loader_ring_finish       (loader_ring_finish),
+      .ctrl_ring_finish_valid   (ctrl_ring_finish_valid),
+      .ctrl_ring_finish         (ctrl_ring_finish),
+      .output_ring_finish_valid (output_ring_finish_valid),
+      .output_ring_finish       (output_ring_finish),
+      .ctrl_ring_decide_valid   (ctrl_ring_decide_valid),
+      .ctrl_ring_decide_slot    (ctrl_ring_decide_slot),
+      .loader_ring_reserve_valid(loader_ring_reserve_valid),
+      .loader_ring_reserve_tag  (loader_ring_reserve_tag),
+      .loader_ring_free_valid   (loader_ring_free_valid),
+      .loader_ring_free_tag     (loader_ring_free_tag),
+      .loader_ring_free_all     (loader_ring_free_all)
   );
 
   // STAGING AND ENABLE REGISTERS
@@ -352,7 +341,7 @@ module htd_regs
   logic irq_enable_available_d;
   logic [NUM_STICKY-1:0] irq_enable_sticky_d;
 
-  assign irq_enable_write = apb_write && (apb_reg_q == REG_IRQ_ENABLE);
+  assign irq_enable_write = apb_write && (apb_reg == REG_IRQ_ENABLE);
   assign irq_enable_sticky_d = irq_enable_write ? irq_enable_merged.sticky : irq_enable_sticky_q;
   assign irq_enable_available_d = irq_enable_write ? irq_enable_merged.comp_available
       : irq_enable_available_q;
@@ -366,14 +355,14 @@ module htd_regs
       irq_enable_sticky_q <= '0;
       irq_enable_available_q <= 1'b0;
     end else begin
-      if (apb_write && (apb_reg_q == REG_DESC_K)) begin
+      if (apb_write && (apb_reg == REG_DESC_K)) begin
         desc_k_q <= desc_k_merged.k;
       end
-      if (apb_write && (apb_reg_q == REG_DESC_F)) begin
+      if (apb_write && (apb_reg == REG_DESC_F)) begin
         desc_f1_q <= desc_f_merged.f1;
         desc_f2_q <= desc_f_merged.f2;
       end
-      if (apb_write && (apb_reg_q == REG_DESC_CRC)) begin
+      if (apb_write && (apb_reg == REG_DESC_CRC)) begin
         desc_crc_q <= desc_crc_merged.poly;
       end
       irq_enable_sticky_q <= irq_enable_sticky_d;
@@ -391,10 +380,10 @@ module htd_regs
     sticky_set = '0;
     sticky_set[STICKY_SLOT_FULL] = push_request && ring_full;
     sticky_set[STICKY_COMP_EMPTY] = completion_read && !comp_pop_valid;
-    sticky_set[STICKY_UNKNOWN_PACKET] = loader_regs_unknown_packet;
+    sticky_set[STICKY_UNKNOWN_PACKET] = loader_ring_unknown_packet;
     sticky_set[STICKY_ABORT_NO_MATCH] = abort_fire && !abort_match;
     sticky_clear = '0;
-    if (apb_write && (apb_reg_q == REG_STATUS) && apb_pstrb[0]) begin
+    if (apb_write && (apb_reg == REG_STATUS) && apb_pstrb[0]) begin
       sticky_clear = status_write_word.sticky;
     end
     sticky_d = (sticky_q & ~sticky_clear) | sticky_set;
@@ -489,7 +478,7 @@ module htd_regs
 
   always_comb begin
     read_word = '0;
-    unique case (apb_reg_q)
+    unique case (apb_reg)
       REG_ID: read_word = ID_VALUE;
       REG_CONFIG: read_word = config_word;
       REG_STATUS: read_word = status_word;
@@ -499,7 +488,7 @@ module htd_regs
       REG_DESC_CRC: read_word = desc_crc_word;
       REG_LEVEL: read_word = level_word;
       REG_COMPLETION: read_word = completion_word;
-      REG_STAT: read_word = stat_q[apb_stat_q];
+      REG_STAT: read_word = stat_q[apb_stat];
       default: read_word = '0;
     endcase
   end

@@ -44,29 +44,29 @@ module htd_turbo_decoder
   logic [NUM_PORTS-1:0] reset_in_service;
 
   // JOB RING
-  tag_t [QUEUE_DEPTH-1:0] regs_slot_tag;
-  logic [QUEUE_DEPTH-1:0] regs_slot_done;
-  logic [QUEUE_DEPTH-1:0] regs_slot_abort;
-  qptr_t regs_q_tail;
-  slot_t loader_regs_read_slot;
-  load_entry_t regs_loader_cur;
-  load_entry_t regs_loader_next;
-  slot_entry_t regs_ctrl_next;
-  logic loader_regs_finish_valid;
-  finish_t loader_regs_finish;
-  logic ctrl_regs_finish_valid;
-  finish_t ctrl_regs_finish;
-  logic output_regs_finish_valid;
-  finish_t output_regs_finish;
-  logic ctrl_regs_decide_valid;
-  slot_t ctrl_regs_decide_slot;
+  tag_t [QUEUE_DEPTH-1:0] ring_loader_slot_tag;
+  logic [QUEUE_DEPTH-1:0] ring_loader_slot_done;
+  logic [QUEUE_DEPTH-1:0] ring_slot_abort;
+  qptr_t ring_loader_tail;
+  slot_t loader_ring_read_slot;
+  load_entry_t ring_loader_cur;
+  load_entry_t ring_loader_next;
+  slot_entry_t ring_ctrl_next;
+  logic loader_ring_finish_valid;
+  finish_t loader_ring_finish;
+  logic ctrl_ring_finish_valid;
+  finish_t ctrl_ring_finish;
+  logic output_ring_finish_valid;
+  finish_t output_ring_finish;
+  logic ctrl_ring_decide_valid;
+  slot_t ctrl_ring_decide_slot;
   logic ctrl_regs_half_done;
-  logic loader_regs_reserve_valid;
-  tag_t loader_regs_reserve_tag;
-  logic loader_regs_free_valid;
-  tag_t loader_regs_free_tag;
-  logic loader_regs_free_all;
-  logic loader_regs_unknown_packet;
+  logic loader_ring_reserve_valid;
+  tag_t loader_ring_reserve_tag;
+  logic loader_ring_free_valid;
+  tag_t loader_ring_free_tag;
+  logic loader_ring_free_all;
+  logic loader_ring_unknown_packet;
 
   // LOADER HAND-OVER
   logic loader_ctrl_job_valid;
@@ -155,29 +155,29 @@ module htd_turbo_decoder
       .apb_prdata                (apb_prdata),
       .apb_pslverr               (apb_pslverr),
       .irq                       (irq),
-      .regs_slot_tag             (regs_slot_tag),
-      .regs_slot_done            (regs_slot_done),
-      .regs_slot_abort           (regs_slot_abort),
-      .regs_q_tail               (regs_q_tail),
-      .loader_regs_read_slot     (loader_regs_read_slot),
-      .regs_loader_cur           (regs_loader_cur),
-      .regs_loader_next          (regs_loader_next),
-      .loader_regs_job_slot      (loader_ctrl_job_slot),
-      .regs_ctrl_next            (regs_ctrl_next),
-      .loader_regs_finish_valid  (loader_regs_finish_valid),
-      .loader_regs_finish        (loader_regs_finish),
-      .ctrl_regs_finish_valid    (ctrl_regs_finish_valid),
-      .ctrl_regs_finish          (ctrl_regs_finish),
-      .output_regs_finish_valid  (output_regs_finish_valid),
-      .output_regs_finish        (output_regs_finish),
-      .ctrl_regs_decide_valid    (ctrl_regs_decide_valid),
-      .ctrl_regs_decide_slot     (ctrl_regs_decide_slot),
-      .loader_regs_reserve_valid (loader_regs_reserve_valid),
-      .loader_regs_reserve_tag   (loader_regs_reserve_tag),
-      .loader_regs_free_valid    (loader_regs_free_valid),
-      .loader_regs_free_tag      (loader_regs_free_tag),
-      .loader_regs_free_all      (loader_regs_free_all),
-      .loader_regs_unknown_packet(loader_regs_unknown_packet),
+      .ring_loader_slot_tag      (ring_loader_slot_tag),
+      .ring_loader_slot_done     (ring_loader_slot_done),
+      .ring_slot_abort           (ring_slot_abort),
+      .ring_loader_tail          (ring_loader_tail),
+      .loader_ring_read_slot     (loader_ring_read_slot),
+      .ring_loader_cur           (ring_loader_cur),
+      .ring_loader_next          (ring_loader_next),
+      .loader_ring_job_slot      (loader_ctrl_job_slot),
+      .ring_ctrl_next            (ring_ctrl_next),
+      .loader_ring_finish_valid  (loader_ring_finish_valid),
+      .loader_ring_finish        (loader_ring_finish),
+      .ctrl_ring_finish_valid    (ctrl_ring_finish_valid),
+      .ctrl_ring_finish          (ctrl_ring_finish),
+      .output_ring_finish_valid  (output_ring_finish_valid),
+      .output_ring_finish        (output_ring_finish),
+      .ctrl_ring_decide_valid    (ctrl_ring_decide_valid),
+      .ctrl_ring_decide_slot     (ctrl_ring_decide_slot),
+      .loader_ring_reserve_valid (loader_ring_reserve_valid),
+      .loader_ring_reserve_tag   (loader_ring_reserve_tag),
+      .loader_ring_free_valid    (loader_ring_free_valid),
+      .loader_ring_free_tag      (loader_ring_free_tag),
+      .loader_ring_free_all      (loader_ring_free_all),
+      .loader_ring_unknown_packet(loader_ring_unknown_packet),
       .siso_regs_busy            (siso_busy),
       .ctrl_regs_half_done       (ctrl_regs_half_done)
   );
@@ -192,21 +192,21 @@ module htd_turbo_decoder
       .llr_tdata                 (llr_tdata),
       .llr_tuser                 (llr_tuser),
       .llr_tlast                 (llr_tlast),
-      .regs_slot_tag             (regs_slot_tag),
-      .regs_slot_done            (regs_slot_done),
-      .regs_slot_abort           (regs_slot_abort),
-      .regs_q_tail               (regs_q_tail),
-      .loader_regs_read_slot     (loader_regs_read_slot),
-      .regs_loader_cur           (regs_loader_cur),
-      .regs_loader_next          (regs_loader_next),
-      .loader_regs_finish_valid  (loader_regs_finish_valid),
-      .loader_regs_finish        (loader_regs_finish),
-      .loader_regs_reserve_valid (loader_regs_reserve_valid),
-      .loader_regs_reserve_tag   (loader_regs_reserve_tag),
-      .loader_regs_free_valid    (loader_regs_free_valid),
-      .loader_regs_free_tag      (loader_regs_free_tag),
-      .loader_regs_free_all      (loader_regs_free_all),
-      .loader_regs_unknown_packet(loader_regs_unknown_packet),
+      .ring_loader_slot_tag      (ring_loader_slot_tag),
+      .ring_loader_slot_done     (ring_loader_slot_done),
+      .ring_slot_abort           (ring_slot_abort),
+      .ring_loader_tail          (ring_loader_tail),
+      .loader_ring_read_slot     (loader_ring_read_slot),
+      .ring_loader_cur           (ring_loader_cur),
+      .ring_loader_next          (ring_loader_next),
+      .loader_ring_finish_valid  (loader_ring_finish_valid),
+      .loader_ring_finish        (loader_ring_finish),
+      .loader_ring_reserve_valid (loader_ring_reserve_valid),
+      .loader_ring_reserve_tag   (loader_ring_reserve_tag),
+      .loader_ring_free_valid    (loader_ring_free_valid),
+      .loader_ring_free_tag      (loader_ring_free_tag),
+      .loader_ring_free_all      (loader_ring_free_all),
+      .loader_ring_unknown_packet(loader_ring_unknown_packet),
       .loader_ctrl_job_valid     (loader_ctrl_job_valid),
       .loader_ctrl_job_slot      (loader_ctrl_job_slot),
       .loader_ctrl_job_side      (loader_ctrl_job_side),
@@ -225,12 +225,12 @@ module htd_turbo_decoder
   htd_iter_ctrl u_iter_ctrl (
       .clk                       (clk),
       .rst_n                     (rst_n_sync),
-      .regs_ctrl_next            (regs_ctrl_next),
-      .regs_slot_abort           (regs_slot_abort),
-      .ctrl_regs_finish_valid    (ctrl_regs_finish_valid),
-      .ctrl_regs_finish          (ctrl_regs_finish),
-      .ctrl_regs_decide_valid    (ctrl_regs_decide_valid),
-      .ctrl_regs_decide_slot     (ctrl_regs_decide_slot),
+      .ring_ctrl_next            (ring_ctrl_next),
+      .ring_slot_abort           (ring_slot_abort),
+      .ctrl_ring_finish_valid    (ctrl_ring_finish_valid),
+      .ctrl_ring_finish          (ctrl_ring_finish),
+      .ctrl_ring_decide_valid    (ctrl_ring_decide_valid),
+      .ctrl_ring_decide_slot     (ctrl_ring_decide_slot),
       .ctrl_regs_half_done       (ctrl_regs_half_done),
       .loader_ctrl_job_valid     (loader_ctrl_job_valid),
       .loader_ctrl_job_slot      (loader_ctrl_job_slot),
@@ -394,8 +394,8 @@ module htd_turbo_decoder
       .crc_out_pass            (crc_out_pass),
       .output_ext_release_valid(output_ext_release_valid),
       .output_ext_release_buf  (output_ext_release_buf),
-      .output_regs_finish_valid(output_regs_finish_valid),
-      .output_regs_finish      (output_regs_finish)
+      .output_ring_finish_valid(output_ring_finish_valid),
+      .output_ring_finish      (output_ring_finish)
   );
 
 endmodule

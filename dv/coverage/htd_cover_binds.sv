@@ -13,7 +13,7 @@ bind htd_turbo_decoder htd_cover_points u_cover_points (
     .hard_tvalid(hard_tvalid),
     .hard_tready(hard_tready),
     .ring_head_q(u_regs.u_job_ring.head_q),
-    .regs_q_tail(regs_q_tail),
+    .ring_loader_tail(ring_loader_tail),
     .ctrl_job_cfg(ctrl_job_cfg),
     .ctrl_job_start(ctrl_job_start),
     .ctrl_half_cfg(ctrl_half_cfg),

@@ -28,7 +28,7 @@ module htd_cover_points
 
     // JOB RING
     input qptr_t ring_head_q,
-    input qptr_t regs_q_tail,
+    input qptr_t ring_loader_tail,
 
     // CONTROLLER BROADCASTS
     // verilator lint_off UNUSEDSIGNAL
@@ -204,7 +204,7 @@ module htd_cover_points
 
   cp_ring_full :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (regs_q_tail - ring_head_q) == qptr_t'(QUEUE_DEPTH));
+      (ring_loader_tail - ring_head_q) == qptr_t'(QUEUE_DEPTH));
 
   cp_completion_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -9,7 +9,7 @@ module htd_iter_ctrl_checker
     input logic                          ctrl_loader_job_ready,
     input slot_t                         loader_ctrl_job_slot,
     input side_t                         loader_ctrl_job_side,
-    input slot_entry_t                   regs_ctrl_next,
+    input slot_entry_t                   ring_ctrl_next,
     // verilator lint_off UNUSEDSIGNAL
     // The buffer of the next job is not known before its start.
     input job_cfg_t                      ctrl_next_cfg,
@@ -23,9 +23,9 @@ module htd_iter_ctrl_checker
     input logic                          ctrl_dp_flush,
     input logic                          agu_ctrl_ready,
     input logic                          ext_ctrl_half_done,
-    input logic                          ctrl_regs_decide_valid,
-    input slot_t                         ctrl_regs_decide_slot,
-    input logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
+    input logic                          ctrl_ring_decide_valid,
+    input slot_t                         ctrl_ring_decide_slot,
+    input logic        [QUEUE_DEPTH-1:0] ring_slot_abort,
     input hd_state_e   [NUM_HD_BUFS-1:0] ext_buf_state,
     input logic                          ctrl_ext_alloc_valid,
     input hd_buf_t                       ctrl_ext_alloc_buf,
@@ -53,7 +53,7 @@ module htd_iter_ctrl_checker
       end
       if (ctrl_job_start) begin
         decided_q <= 1'b0;
-      end else if (ctrl_regs_decide_valid) begin
+      end else if (ctrl_ring_decide_valid) begin
         decided_q <= 1'b1;
       end
     end
@@ -71,7 +71,7 @@ module htd_iter_ctrl_checker
     ctrl_half_start |-> (ctrl_half_cfg.half <= half_count_t'({ctrl_job_cfg.desc.iter_m1, 1'b1})));
 
   a_decide_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_regs_decide_valid |-> !decided_q);
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_ring_decide_valid |-> !decided_q);
 
   // The controller does not wait for the AGU setup, which ends before half 0 does.
   a_interleaved_half_ready :
@@ -87,12 +87,12 @@ module htd_iter_ctrl_checker
   // output unit finishes an abort-marked job ABORTED.
   a_decide_not_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_regs_decide_valid |-> !regs_slot_abort[ctrl_regs_decide_slot]);
+    ctrl_ring_decide_valid |-> !ring_slot_abort[ctrl_ring_decide_slot]);
 
   a_close_abort_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_ext_close_valid |->
-      (ctrl_ext_close_rec.aborted == regs_slot_abort[ctrl_ext_close_rec.slot]));
+      (ctrl_ext_close_rec.aborted == ring_slot_abort[ctrl_ext_close_rec.slot]));
 
   // CONFIGURATION STABILITY
   a_job_cfg_stable :
@@ -141,10 +141,10 @@ module htd_iter_ctrl_checker
   a_next_cfg_entry :
   assert property (@(posedge clk) disable iff (!rst_n) next_valid_q && ($past(
       loader_ctrl_job_slot
-  ) == ctrl_next_cfg.slot) |-> (ctrl_next_cfg.desc == regs_ctrl_next.desc) &&
-      (ctrl_next_cfg.log2p == regs_ctrl_next.geom.log2p) &&
-      (ctrl_next_cfg.seg_len == regs_ctrl_next.geom.seg_len) &&
-      (ctrl_next_cfg.last_step == regs_ctrl_next.geom.last_step));
+  ) == ctrl_next_cfg.slot) |-> (ctrl_next_cfg.desc == ring_ctrl_next.desc) &&
+      (ctrl_next_cfg.log2p == ring_ctrl_next.geom.log2p) &&
+      (ctrl_next_cfg.seg_len == ring_ctrl_next.geom.seg_len) &&
+      (ctrl_next_cfg.last_step == ring_ctrl_next.geom.last_step));
 
   a_handover_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,11 +11,11 @@ module htd_job_ring_checker
     input desc_t apb_ring_push_desc,
 
     // READ PORTS
-    input slot_t       loader_regs_read_slot,
-    input load_entry_t regs_loader_cur,
-    input load_entry_t regs_loader_next,
-    input slot_t       loader_regs_job_slot,
-    input slot_entry_t regs_ctrl_next,
+    input slot_t       loader_ring_read_slot,
+    input load_entry_t ring_loader_cur,
+    input load_entry_t ring_loader_next,
+    input slot_t       loader_ring_job_slot,
+    input slot_entry_t ring_ctrl_next,
 
     // INTERNAL
     input qptr_t                   head_q,
@@ -103,22 +103,22 @@ module htd_job_ring_checker
   // A loader port shows, one cycle after the loader names a slot, what that
   // slot holds then, so a push into the slot in between is seen at once.
   a_loader_cur_port :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_loader_cur == stored_load_entry[$past(
-      loader_regs_read_slot
+  assert property (@(posedge clk) disable iff (!rst_n) ring_loader_cur == stored_load_entry[$past(
+      loader_ring_read_slot
   )]);
 
   a_loader_next_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_loader_next == stored_load_entry[slot_t'($past(
-      loader_regs_read_slot
+    ring_loader_next == stored_load_entry[slot_t'($past(
+      loader_ring_read_slot
   )+1'b1)]);
 
   // The controller port shows the entry of a slot that was live when it was named.
   a_ctrl_next_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slot_live[loader_regs_job_slot] |=>
-      (regs_ctrl_next == stored_entry[$past(
-      loader_regs_job_slot
+    slot_live[loader_ring_job_slot] |=>
+      (ring_ctrl_next == stored_entry[$past(
+      loader_ring_job_slot
   )]));
 
 endmodule

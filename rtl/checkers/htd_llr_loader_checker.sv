@@ -23,21 +23,21 @@ module htd_llr_loader_checker
     input logic                     llr_tlast,
 
     // JOB RING
-    input tag_t        [QUEUE_DEPTH-1:0] regs_slot_tag,
-    input logic        [QUEUE_DEPTH-1:0] regs_slot_done,
-    input logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input qptr_t                         regs_q_tail,
-    input slot_t                         loader_regs_read_slot,
-    input load_entry_t                   regs_loader_cur,
-    input load_entry_t                   regs_loader_next,
-    input logic                          loader_regs_finish_valid,
-    input finish_t                       loader_regs_finish,
-    input logic                          loader_regs_reserve_valid,
-    input tag_t                          loader_regs_reserve_tag,
-    input logic                          loader_regs_free_valid,
-    input tag_t                          loader_regs_free_tag,
-    input logic                          loader_regs_free_all,
-    input logic                          loader_regs_unknown_packet,
+    input tag_t        [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
+    input logic        [QUEUE_DEPTH-1:0] ring_loader_slot_done,
+    input logic        [QUEUE_DEPTH-1:0] ring_slot_abort,
+    input qptr_t                         ring_loader_tail,
+    input slot_t                         loader_ring_read_slot,
+    input load_entry_t                   ring_loader_cur,
+    input load_entry_t                   ring_loader_next,
+    input logic                          loader_ring_finish_valid,
+    input finish_t                       loader_ring_finish,
+    input logic                          loader_ring_reserve_valid,
+    input tag_t                          loader_ring_reserve_tag,
+    input logic                          loader_ring_free_valid,
+    input tag_t                          loader_ring_free_tag,
+    input logic                          loader_ring_free_all,
+    input logic                          loader_ring_unknown_packet,
 
     // LOADED JOB HAND-OVER
     input logic  loader_ctrl_job_valid,
@@ -58,6 +58,9 @@ module htd_llr_loader_checker
     // INTERNAL
     input logic        [FIFO_COUNT_WIDTH-1:0]                fifo_count,
     input logic                                              fifo_place_valid,
+    input logic        [   IN_USER_WIDTH-1:0]                fifo_head_user,
+    input logic                                              fifo_place_last,
+    input logic        [   IN_DATA_WIDTH-1:0]                fifo_rows_data,
     input logic                                              place_fifo_pop,
     input qptr_t                                             place_expected,
     input load_entry_t                                       place_expected_entry,
@@ -126,77 +129,162 @@ module htd_llr_loader_checker
   // RING EVENTS
   a_finish_expected_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_regs_finish_valid |->
-      (place_expected != regs_q_tail)
-      && (loader_regs_finish.slot == expected_slot)
-      && !regs_slot_done[expected_slot]);
+    loader_ring_finish_valid |->
+      (place_expected != ring_loader_tail)
+      && (loader_ring_finish.slot == expected_slot)
+      && !ring_loader_slot_done[expected_slot]);
 
   a_finish_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_regs_finish_valid |->
-      ((loader_regs_finish.status == STATUS_INPUT_ERROR)
-        || (loader_regs_finish.status == STATUS_ABORTED))
-      && (loader_regs_finish.halves == '0)
-      && !loader_regs_finish.crc_pass
-      && (loader_regs_finish.stop == STOP_NONE));
+    loader_ring_finish_valid |->
+      ((loader_ring_finish.status == STATUS_INPUT_ERROR)
+        || (loader_ring_finish.status == STATUS_ABORTED))
+      && (loader_ring_finish.halves == '0)
+      && !loader_ring_finish.crc_pass
+      && (loader_ring_finish.stop == STOP_NONE));
 
   a_abort_finish_on_aborted_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (loader_regs_finish_valid && (loader_regs_finish.status == STATUS_ABORTED)) |->
-      regs_slot_abort[expected_slot]);
+    (loader_ring_finish_valid && (loader_ring_finish.status == STATUS_ABORTED)) |->
+      ring_slot_abort[expected_slot]);
 
   a_unknown_with_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_regs_unknown_packet |-> place_fifo_pop);
+    loader_ring_unknown_packet |-> place_fifo_pop);
 
   a_reserve_with_abort_finish :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_regs_reserve_valid |->
-      loader_regs_finish_valid
-      && (loader_regs_finish.status == STATUS_ABORTED)
-      && (loader_regs_reserve_tag == regs_slot_tag[expected_slot]));
+    loader_ring_reserve_valid |->
+      loader_ring_finish_valid
+      && (loader_ring_finish.status == STATUS_ABORTED)
+      && (loader_ring_reserve_tag == ring_loader_slot_tag[expected_slot]));
 
   a_reserve_or_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(loader_regs_reserve_valid && (loader_regs_free_valid || loader_regs_free_all)));
+    !(loader_ring_reserve_valid && (loader_ring_free_valid || loader_ring_free_all)));
 
   a_free_on_dropped_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_regs_free_valid |-> loader_regs_unknown_packet && !loader_regs_free_all);
+    loader_ring_free_valid |-> loader_ring_unknown_packet && !loader_ring_free_all);
 
   a_free_all_on_placed_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_regs_free_all |-> place_fifo_pop && !loader_regs_unknown_packet);
+    loader_ring_free_all |-> place_fifo_pop && !loader_ring_unknown_packet);
 
   a_expected_within_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qptr_t'(regs_q_tail - place_expected) <= qptr_t'(QUEUE_DEPTH));
+    qptr_t'(ring_loader_tail - place_expected) <= qptr_t'(QUEUE_DEPTH));
 
   // EXPECTED JOB ENTRY
-  // The ring registers the entries of the read slot and of the slot after it.
-  logic  expected_waiting;
-  slot_t read_slot_q;
-  slot_t read_next_slot;
-  logic  cur_selected;
-  logic  next_selected;
+  // The entry in use is the expected slot's, which never changes while the
+  // job waits, and its geometry follows the parallelism rule: P is the
+  // largest power of two up to the SISO count that leaves an even segment of
+  // at least 32 positions.
+  logic expected_waiting;
+  logic expected_waiting_q;
+  qptr_t expected_q;
+  load_entry_t expected_entry_q;
+  int unsigned entry_parallel;
+  int unsigned entry_segment;
+  logic entry_rule_kept;
 
-  always_ff @(posedge clk) begin
-    read_slot_q <= loader_regs_read_slot;
+  assign expected_waiting = (place_expected != ring_loader_tail);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_waiting_q <= 1'b0;
+      expected_q <= '0;
+      expected_entry_q <= '0;
+    end else begin
+      expected_waiting_q <= expected_waiting;
+      expected_q <= place_expected;
+      expected_entry_q <= place_expected_entry;
+    end
   end
 
-  assign expected_waiting = (place_expected != regs_q_tail);
-  assign read_next_slot = read_slot_q + 1'b1;
-  assign cur_selected = (read_slot_q == expected_slot) && (place_expected_entry == regs_loader_cur);
-  assign next_selected = (read_next_slot == expected_slot)
-      && (place_expected_entry == regs_loader_next);
+  always_comb begin
+    entry_parallel = 1 << place_expected_entry.log2p;
+    entry_segment = int'(place_expected_entry.seg_len);
+    entry_rule_kept = (entry_parallel <= NUM_SISO)
+        && ((entry_parallel == 1) || ((entry_segment % 2 == 0) && (entry_segment >= 32)))
+        && ((2 * entry_parallel > NUM_SISO) || (entry_segment % 4 != 0) || (entry_segment < 64));
+  end
 
   a_entry_tag_of_expected_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    expected_waiting |-> (place_expected_entry.tag == regs_slot_tag[expected_slot]));
+    expected_waiting |-> (place_expected_entry.tag == ring_loader_slot_tag[expected_slot]));
 
-  a_entry_from_read_port :
+  a_entry_kept_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-    expected_waiting |-> cur_selected || next_selected);
+    (expected_waiting && expected_waiting_q && (place_expected == expected_q)) |->
+      (place_expected_entry == expected_entry_q));
+
+  a_entry_parallelism_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) expected_waiting |-> entry_rule_kept);
+
+  // TAG RESERVATIONS
+  // A job aborted while queued reserves its tag when it finishes. A sop beat
+  // dropped for a tag that matches no waiting job ends the reservation of
+  // that tag, and the first beat placed into the expected job ends every
+  // reservation.
+  logic head_sop;
+  tag_t head_tag;
+  logic sop_taken;
+  logic first_beat_placed;
+  logic sop_dropped;
+  logic job_started;
+  logic job_started_q;
+  logic [QUEUE_DEPTH-1:0] job_waiting;
+  logic tag_waiting;
+
+  assign head_sop = fifo_head_user[TAG_WIDTH];
+  assign head_tag = fifo_head_user[TAG_WIDTH-1:0];
+  assign sop_taken = place_fifo_pop && head_sop;
+  assign first_beat_placed = sop_taken && !loader_ring_unknown_packet;
+  assign sop_dropped = sop_taken && loader_ring_unknown_packet;
+  assign job_started = (place_expected == expected_q) && job_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_started_q <= 1'b0;
+    end else begin
+      job_started_q <= job_started || first_beat_placed;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      job_waiting[i] = (qptr_t'(slot_t'(slot_t'(i) - expected_slot))
+          < qptr_t'(ring_loader_tail - place_expected))
+          && !ring_loader_slot_done[i] && !ring_slot_abort[i];
+    end
+    tag_waiting = 1'b0;
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      tag_waiting = tag_waiting || (job_waiting[i] && (ring_loader_slot_tag[i] == head_tag));
+    end
+  end
+
+  a_reserve_on_queued_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ring_reserve_valid == (loader_ring_finish_valid
+      && (loader_ring_finish.status == STATUS_ABORTED) && !job_started && !first_beat_placed));
+
+  a_free_on_dropped_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) loader_ring_free_valid == sop_dropped);
+
+  a_free_tag_of_dropped_sop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sop_dropped |-> (loader_ring_free_tag == head_tag) && !tag_waiting);
+
+  a_free_all_on_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) loader_ring_free_all == first_beat_placed);
+
+  a_first_beat_of_expected_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    first_beat_placed |->
+      expected_waiting && !ring_loader_slot_done[expected_slot]
+      && !ring_slot_abort[expected_slot]
+      && (head_tag == ring_loader_slot_tag[expected_slot]));
 
   // HAND-OVER
   logic take;
@@ -335,12 +423,62 @@ module htd_llr_loader_checker
   assert property (@(posedge clk) disable iff (!rst_n) chan_out_load |-> $past(agu_issue.valid, 2));
 
   // TAIL OUTPUT
-  llr_t [TAIL_LLRS-1:0] decoded_tail;
+  // A side becomes loaded two cycles after the placement of its packet's
+  // tail beat. The SISOs then get LLRs 0 to 11 of that beat, saturated, one
+  // cycle after they are shown the side.
+  localparam llr_t LLR_MIN = llr_t'(-(2 ** (LLR_WIDTH - 1)));
 
-  assign decoded_tail = rows_tail[ctrl_job_cfg.side];
+  typedef llr_t [TAIL_LLRS-1:0] tail_llrs_t;
 
-  a_tail_of_decoded_side :
-  assert property (@(posedge clk) disable iff (!rst_n) loader_siso_tail == $past(decoded_tail));
+  logic [1:0] tail_popped_q;
+  tail_llrs_t [1:0] tail_beat_q;
+  tail_llrs_t popped_tail;
+  logic [NUM_SIDES-1:0] side_loaded_q;
+  logic [NUM_SIDES-1:0] tail_known_q;
+  tail_llrs_t [NUM_SIDES-1:0] side_tail_q;
+  logic decode_side_known_q;
+  tail_llrs_t decode_side_tail_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TAIL_LLRS; i++) begin
+      popped_tail[i] = fifo_rows_data[i*LLR_WIDTH+:LLR_WIDTH];
+      if (popped_tail[i] == LLR_MIN) begin
+        popped_tail[i] = llr_t'(-CHAN_MAX);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_popped_q <= '0;
+      tail_beat_q <= '0;
+      side_loaded_q <= '0;
+      tail_known_q <= '0;
+      side_tail_q <= '0;
+      decode_side_known_q <= 1'b0;
+      decode_side_tail_q <= '0;
+    end else begin
+      tail_popped_q <= {tail_popped_q[0], place_fifo_pop && fifo_place_last};
+      tail_beat_q   <= {tail_beat_q[0], popped_tail};
+      side_loaded_q <= place_side_loaded;
+      for (int unsigned s = 0; s < NUM_SIDES; s++) begin
+        if (place_side_loaded[s] && !side_loaded_q[s]) begin
+          tail_known_q[s] <= 1'b1;
+          side_tail_q[s]  <= tail_beat_q[1];
+        end
+      end
+      decode_side_known_q <= place_side_decode[ctrl_job_cfg.side] && tail_known_q[ctrl_job_cfg.side];
+      decode_side_tail_q <= side_tail_q[ctrl_job_cfg.side];
+    end
+  end
+
+  a_loaded_after_tail_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (place_side_loaded & ~side_loaded_q) != '0 |-> tail_popped_q[1]);
+
+  a_tail_of_decoded_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decode_side_known_q |-> (loader_siso_tail == decode_side_tail_q));
 
 endmodule
 

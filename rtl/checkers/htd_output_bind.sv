@@ -20,8 +20,8 @@ bind htd_output htd_output_checker u_output_checker (
     .crc_out_pass            (crc_out_pass),
     .output_ext_release_valid(output_ext_release_valid),
     .output_ext_release_buf  (output_ext_release_buf),
-    .output_regs_finish_valid(output_regs_finish_valid),
-    .output_regs_finish      (output_regs_finish),
+    .output_ring_finish_valid(output_ring_finish_valid),
+    .output_ring_finish      (output_ring_finish),
     .chunk_push_valid        (chunk_valid_q),
     .chunk_push_ready        (fifo_push_ready)
 );

@@ -26,8 +26,8 @@ module htd_output_checker
     input logic      [   NUM_HD_BUFS-1:0] crc_out_pass,
     input logic                           output_ext_release_valid,
     input hd_buf_t                        output_ext_release_buf,
-    input logic                           output_regs_finish_valid,
-    input finish_t                        output_regs_finish,
+    input logic                           output_ring_finish_valid,
+    input finish_t                        output_ring_finish,
     // verilator lint_on UNUSEDSIGNAL
 
     // INTERNAL
@@ -80,7 +80,7 @@ module htd_output_checker
     if (!rst_n) begin
       last_beat_q  <= 1'b0;
       finish_buf_q <= '0;
-    end else if (output_regs_finish_valid) begin
+    end else if (output_ring_finish_valid) begin
       last_beat_q  <= 1'b0;
       finish_buf_q <= ~finish_buf_q;
     end else if (beat_fire && hard_tlast) begin
@@ -94,7 +94,7 @@ module htd_output_checker
         finished_q[buffer] <= 1'b0;
       end else if (ext_buf_state[buffer] != HD_OUTPUT) begin
         finished_q[buffer] <= 1'b0;
-      end else if (output_regs_finish_valid && finish_buf_q == hd_buf_t'(buffer)) begin
+      end else if (output_ring_finish_valid && finish_buf_q == hd_buf_t'(buffer)) begin
         finished_q[buffer] <= 1'b1;
       end
     end
@@ -160,12 +160,12 @@ module htd_output_checker
   // COMPLETION
   a_finish_once_per_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      output_regs_finish_valid |-> ext_buf_state[finish_buf_q] == HD_OUTPUT
+      output_ring_finish_valid |-> ext_buf_state[finish_buf_q] == HD_OUTPUT
           && !finished_q[finish_buf_q]);
 
   a_finish_after_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      output_regs_finish_valid && output_regs_finish.status == STATUS_OK |-> last_beat_q);
+      output_ring_finish_valid && output_ring_finish.status == STATUS_OK |-> last_beat_q);
 
   a_release_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -175,17 +175,17 @@ module htd_output_checker
   a_release_after_last_and_crc :
   assert property (@(posedge clk) disable iff (!rst_n)
       output_ext_release_valid && !rec.aborted |-> last_seen_q && crc_out_valid[buf_ptr_q]
-          && output_regs_finish.status == STATUS_OK
-          && output_regs_finish.crc_pass == crc_out_pass[buf_ptr_q]);
+          && output_ring_finish.status == STATUS_OK
+          && output_ring_finish.crc_pass == crc_out_pass[buf_ptr_q]);
 
   a_abort_without_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
       output_ext_release_valid && rec.aborted |-> beat_count_q == '0
-          && output_regs_finish.status == STATUS_ABORTED && !output_regs_finish.crc_pass);
+          && output_ring_finish.status == STATUS_ABORTED && !output_ring_finish.crc_pass);
 
   a_finish_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      output_regs_finish_valid |-> output_regs_finish.slot == rec.slot
-          && output_regs_finish.halves == rec.halves && output_regs_finish.stop == rec.stop);
+      output_ring_finish_valid |-> output_ring_finish.slot == rec.slot
+          && output_ring_finish.halves == rec.halves && output_ring_finish.stop == rec.stop);
 
 endmodule

@@ -24,28 +24,28 @@ module htd_regs_checker
     input logic                        irq,
 
     // JOB RING
-    input tag_t  [QUEUE_DEPTH-1:0] regs_slot_tag,
-    input logic  [QUEUE_DEPTH-1:0] regs_slot_done,
-    input logic  [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input qptr_t                   regs_q_tail,
+    input tag_t  [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
+    input logic  [QUEUE_DEPTH-1:0] ring_loader_slot_done,
+    input logic  [QUEUE_DEPTH-1:0] ring_slot_abort,
+    input qptr_t                   ring_loader_tail,
 
     // FINISH EVENTS
-    input logic    loader_regs_finish_valid,
-    input finish_t loader_regs_finish,
-    input logic    ctrl_regs_finish_valid,
-    input finish_t ctrl_regs_finish,
-    input logic    output_regs_finish_valid,
-    input finish_t output_regs_finish,
-    input logic    ctrl_regs_decide_valid,
-    input slot_t   ctrl_regs_decide_slot,
+    input logic    loader_ring_finish_valid,
+    input finish_t loader_ring_finish,
+    input logic    ctrl_ring_finish_valid,
+    input finish_t ctrl_ring_finish,
+    input logic    output_ring_finish_valid,
+    input finish_t output_ring_finish,
+    input logic    ctrl_ring_decide_valid,
+    input slot_t   ctrl_ring_decide_slot,
 
     // LOADER EVENTS
-    input logic loader_regs_reserve_valid,
-    input tag_t loader_regs_reserve_tag,
-    input logic loader_regs_free_valid,
-    input tag_t loader_regs_free_tag,
-    input logic loader_regs_free_all,
-    input logic loader_regs_unknown_packet,
+    input logic loader_ring_reserve_valid,
+    input tag_t loader_ring_reserve_tag,
+    input logic loader_ring_free_valid,
+    input tag_t loader_ring_free_tag,
+    input logic loader_ring_free_all,
+    input logic loader_ring_unknown_packet,
 
     // STATISTICS
     input logic siso_regs_busy,
@@ -63,9 +63,11 @@ module htd_regs_checker
     input logic        [COUNT_WIDTH-1:0] comp_count,
 
     // JOB RING INTERNAL
-    input qptr_t                   head_q,
-    input desc_t [QUEUE_DEPTH-1:0] slot_desc_q,
-    input logic  [QUEUE_DEPTH-1:0] slot_decided_q
+    input qptr_t                    head_q,
+    input desc_t [ QUEUE_DEPTH-1:0] slot_desc_q,
+    input logic  [ QUEUE_DEPTH-1:0] slot_decided_q,
+    input logic                     abort_match,
+    input logic  [2**TAG_WIDTH-1:0] reserved_q
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -125,9 +127,9 @@ module htd_regs_checker
   logic [QUEUE_DEPTH-1:0] slot_live;
   logic apb_access;
 
-  assign ring_used  = regs_q_tail - head_q;
+  assign ring_used  = ring_loader_tail - head_q;
   assign head_slot  = head_q[SLOT_WIDTH-1:0];
-  assign tail_slot  = regs_q_tail[SLOT_WIDTH-1:0];
+  assign tail_slot  = ring_loader_tail[SLOT_WIDTH-1:0];
   assign apb_access = apb_psel && apb_penable;
 
   always_comb begin
@@ -298,10 +300,10 @@ module htd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) ring_used <= qptr_t'(QUEUE_DEPTH));
 
   a_done_on_live_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) (regs_slot_done & ~slot_live) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_loader_slot_done & ~slot_live) == '0);
 
   a_abort_on_live_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) (regs_slot_abort & ~slot_live) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_slot_abort & ~slot_live) == '0);
 
   a_decided_on_live_slots :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_decided_q & ~slot_live) == '0);
@@ -337,10 +339,10 @@ module htd_regs_checker
       push_tag_reserved_q <= 1'b0;
     end else begin
       for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-        if (loader_regs_reserve_valid && (loader_regs_reserve_tag == tag_t'(t))) begin
+        if (loader_ring_reserve_valid && (loader_ring_reserve_tag == tag_t'(t))) begin
           reserved_tags_q[t] <= 1'b1;
-        end else if (loader_regs_free_all
-            || (loader_regs_free_valid && (loader_regs_free_tag == tag_t'(t)))) begin
+        end else if (loader_ring_free_all
+            || (loader_ring_free_valid && (loader_ring_free_tag == tag_t'(t)))) begin
           reserved_tags_q[t] <= 1'b0;
         end
       end
@@ -351,6 +353,10 @@ module htd_regs_checker
       end
     end
   end
+
+  // The ring holds exactly the reservations that the loader's events leave.
+  a_reservations_as_events :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_q == reserved_tags_q);
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
@@ -365,9 +371,9 @@ module htd_regs_checker
       for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
         if (retire_fire && (head_slot == slot_t'(i))) begin
           job_finished_q[i] <= 1'b0;
-        end else if ((loader_regs_finish_valid && (loader_regs_finish.slot == slot_t'(i)))
-            || (ctrl_regs_finish_valid && (ctrl_regs_finish.slot == slot_t'(i)))
-            || (output_regs_finish_valid && (output_regs_finish.slot == slot_t'(i)))
+        end else if ((loader_ring_finish_valid && (loader_ring_finish.slot == slot_t'(i)))
+            || (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i)))
+            || (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i)))
             || (push_rejected && (push_slot_q == slot_t'(i)))) begin
           job_finished_q[i] <= 1'b1;
         end
@@ -377,7 +383,7 @@ module htd_regs_checker
 
   a_push_reject_as_specified :
   assert property (@(posedge clk) disable iff (!rst_n)
-    push_accepted_q |-> (regs_slot_done[push_slot_q] == push_rejected));
+    push_accepted_q |-> (ring_loader_slot_done[push_slot_q] == push_rejected));
 
   // The oldest job leaves for the FIFO as soon as it is finished and the FIFO
   // has room, and at no other time.
@@ -389,65 +395,125 @@ module htd_regs_checker
   // FINISH AND DECIDE TARGETS
   a_loader_finish_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_regs_finish_valid |->
-      slot_live[loader_regs_finish.slot] && !regs_slot_done[loader_regs_finish.slot]);
+    loader_ring_finish_valid |->
+      slot_live[loader_ring_finish.slot] && !ring_loader_slot_done[loader_ring_finish.slot]);
 
   a_ctrl_finish_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_regs_finish_valid |->
-      slot_live[ctrl_regs_finish.slot] && !regs_slot_done[ctrl_regs_finish.slot]);
+    ctrl_ring_finish_valid |->
+      slot_live[ctrl_ring_finish.slot] && !ring_loader_slot_done[ctrl_ring_finish.slot]);
 
   a_output_finish_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    output_regs_finish_valid |->
-      slot_live[output_regs_finish.slot] && !regs_slot_done[output_regs_finish.slot]);
+    output_ring_finish_valid |->
+      slot_live[output_ring_finish.slot] && !ring_loader_slot_done[output_ring_finish.slot]);
 
   a_loader_ctrl_finish_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (loader_regs_finish_valid && ctrl_regs_finish_valid) |->
-      (loader_regs_finish.slot != ctrl_regs_finish.slot));
+    (loader_ring_finish_valid && ctrl_ring_finish_valid) |->
+      (loader_ring_finish.slot != ctrl_ring_finish.slot));
 
   a_loader_output_finish_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (loader_regs_finish_valid && output_regs_finish_valid) |->
-      (loader_regs_finish.slot != output_regs_finish.slot));
+    (loader_ring_finish_valid && output_ring_finish_valid) |->
+      (loader_ring_finish.slot != output_ring_finish.slot));
 
   a_ctrl_output_finish_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ctrl_regs_finish_valid && output_regs_finish_valid) |->
-      (ctrl_regs_finish.slot != output_regs_finish.slot));
+    (ctrl_ring_finish_valid && output_ring_finish_valid) |->
+      (ctrl_ring_finish.slot != output_ring_finish.slot));
 
   a_decide_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_regs_decide_valid |->
-      slot_live[ctrl_regs_decide_slot] && !regs_slot_done[ctrl_regs_decide_slot]);
+    ctrl_ring_decide_valid |->
+      slot_live[ctrl_ring_decide_slot] && !ring_loader_slot_done[ctrl_ring_decide_slot]);
 
   // ABORT AND DECISION
   a_abort_not_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) (regs_slot_abort & slot_decided_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_slot_abort & slot_decided_q) == '0);
 
   a_decide_not_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_regs_decide_valid |-> !regs_slot_abort[ctrl_regs_decide_slot]);
+    ctrl_ring_decide_valid |-> !ring_slot_abort[ctrl_ring_decide_slot]);
 
   a_loader_finish_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_regs_finish_valid && regs_slot_abort[loader_regs_finish.slot] |->
-      (loader_regs_finish.status == STATUS_ABORTED));
+    loader_ring_finish_valid && ring_slot_abort[loader_ring_finish.slot] |->
+      (loader_ring_finish.status == STATUS_ABORTED));
 
   a_ctrl_finish_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_regs_finish_valid && regs_slot_abort[ctrl_regs_finish.slot] |->
-      (ctrl_regs_finish.status == STATUS_ABORTED));
+    ctrl_ring_finish_valid && ring_slot_abort[ctrl_ring_finish.slot] |->
+      (ctrl_ring_finish.status == STATUS_ABORTED));
 
   a_output_finish_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    output_regs_finish_valid && regs_slot_abort[output_regs_finish.slot] |->
-      (output_regs_finish.status == STATUS_ABORTED));
+    output_ring_finish_valid && ring_slot_abort[output_ring_finish.slot] |->
+      (output_ring_finish.status == STATUS_ABORTED));
+
+  // ABORT TARGET
+  // An abort write marks the oldest job with its tag, counted from the head,
+  // that is still open: not done, not finishing, not aborted and not decided,
+  // a decision of the same cycle included.
+  logic abort_write;
+  tag_t abort_write_tag;
+  logic [QUEUE_DEPTH-1:0] slot_finishing;
+  logic [QUEUE_DEPTH-1:0] slot_open;
+  logic abort_found;
+  slot_t abort_target;
+  logic [QUEUE_DEPTH-1:0] abort_target_onehot;
+  logic [QUEUE_DEPTH-1:0] abort_newly_set;
+
+  assign abort_write = apb_write_transfer && at_abort && apb_full_strobe;
+  assign abort_write_tag = apb_pwdata[TAG_WIDTH-1:0];
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      slot_finishing[i] = (loader_ring_finish_valid && (loader_ring_finish.slot == slot_t'(i)))
+          || (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i)))
+          || (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i)));
+      slot_open[i] = slot_live[i] && !ring_loader_slot_done[i] && !slot_finishing[i]
+          && !ring_slot_abort[i] && !slot_decided_q[i]
+          && !(ctrl_ring_decide_valid && (ctrl_ring_decide_slot == slot_t'(i)));
+    end
+    abort_found  = 1'b0;
+    abort_target = '0;
+    for (int unsigned age = 0; age < QUEUE_DEPTH; age++) begin
+      slot_t slot;
+      slot = head_slot + slot_t'(age);
+      if (!abort_found && slot_open[slot] && (slot_desc_q[slot].tag == abort_write_tag)) begin
+        abort_found  = 1'b1;
+        abort_target = slot;
+      end
+    end
+    abort_target_onehot = '0;
+    abort_target_onehot[abort_target] = abort_write && abort_found;
+  end
+
+  logic [QUEUE_DEPTH-1:0] abort_target_onehot_q;
+  logic [QUEUE_DEPTH-1:0] ring_slot_abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_target_onehot_q <= '0;
+      ring_slot_abort_q <= '0;
+    end else begin
+      abort_target_onehot_q <= abort_target_onehot;
+      ring_slot_abort_q <= ring_slot_abort;
+    end
+  end
+
+  assign abort_newly_set = ring_slot_abort & ~ring_slot_abort_q;
+
+  a_abort_marks_oldest_open :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_newly_set == abort_target_onehot_q);
+
+  a_abort_no_match_without_open_job :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_write |-> (abort_match == abort_found));
 
   a_retire_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retire_fire && regs_slot_abort[head_slot] |-> (comp_push_data.status == STATUS_ABORTED));
+    retire_fire && ring_slot_abort[head_slot] |-> (comp_push_data.status == STATUS_ABORTED));
 
   // COMPLETION FIFO
   a_fifo_level :
@@ -470,7 +536,7 @@ module htd_regs_checker
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      tag_matches_ghost[i] = (regs_slot_tag[i] == ghost_tag_q[i]);
+      tag_matches_ghost[i] = (ring_loader_slot_tag[i] == ghost_tag_q[i]);
     end
   end
 
@@ -562,8 +628,8 @@ module htd_regs_checker
   // verilator lint_off UNUSEDSIGNAL
   // Ports kept for a uniform checker interface.
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot, pushed_desc, loader_regs_finish, ctrl_regs_finish,
-                           output_regs_finish, read_status, push_word, loader_regs_unknown_packet,
+  assign unused_inputs = ^{apb_pprot, pushed_desc, loader_ring_finish, ctrl_ring_finish,
+                           output_ring_finish, read_status, push_word, loader_ring_unknown_packet,
                            siso_regs_busy,
                            ctrl_regs_half_done, push_fire, comp_push_valid, comp_push_ready,
                            comp_pop_valid, comp_pop_ready, comp_pop_data};

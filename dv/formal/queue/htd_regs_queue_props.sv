@@ -19,19 +19,19 @@ module htd_regs_queue_props
     input logic [APB_DATA_WIDTH/8-1:0] apb_pstrb,
 
     // JOB RING
-    input tag_t  [QUEUE_DEPTH-1:0] regs_slot_tag,
-    input logic  [QUEUE_DEPTH-1:0] regs_slot_done,
-    input qptr_t                   regs_q_tail,
+    input tag_t  [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
+    input logic  [QUEUE_DEPTH-1:0] ring_loader_slot_done,
+    input qptr_t                   ring_loader_tail,
 
     // FINISH EVENTS
-    input logic    loader_regs_finish_valid,
-    input finish_t loader_regs_finish,
-    input logic    ctrl_regs_finish_valid,
-    input finish_t ctrl_regs_finish,
-    input logic    output_regs_finish_valid,
-    input finish_t output_regs_finish,
-    input logic    ctrl_regs_decide_valid,
-    input slot_t   ctrl_regs_decide_slot,
+    input logic    loader_ring_finish_valid,
+    input finish_t loader_ring_finish,
+    input logic    ctrl_ring_finish_valid,
+    input finish_t ctrl_ring_finish,
+    input logic    output_ring_finish_valid,
+    input finish_t output_ring_finish,
+    input logic    ctrl_ring_decide_valid,
+    input slot_t   ctrl_ring_decide_slot,
 
     // INTERNAL
     input logic                          push_fire,
@@ -65,9 +65,9 @@ module htd_regs_queue_props
   logic [QUEUE_DEPTH-1:0] slot_live;
   logic comp_pop_fire;
 
-  assign ring_used = regs_q_tail - head_q;
+  assign ring_used = ring_loader_tail - head_q;
   assign head_slot = head_q[SLOT_WIDTH-1:0];
-  assign tail_slot = regs_q_tail[SLOT_WIDTH-1:0];
+  assign tail_slot = ring_loader_tail[SLOT_WIDTH-1:0];
   assign comp_pop_fire = comp_pop_valid && comp_pop_ready;
 
   always_comb begin
@@ -117,26 +117,26 @@ module htd_regs_queue_props
 
   // FINISH AND DECIDE TARGETS
   always_comb begin
-    if (loader_regs_finish_valid) begin
-      assume (slot_live[loader_regs_finish.slot] && !regs_slot_done[loader_regs_finish.slot]);
+    if (loader_ring_finish_valid) begin
+      assume (slot_live[loader_ring_finish.slot] && !ring_loader_slot_done[loader_ring_finish.slot]);
     end
-    if (ctrl_regs_finish_valid) begin
-      assume (slot_live[ctrl_regs_finish.slot] && !regs_slot_done[ctrl_regs_finish.slot]);
+    if (ctrl_ring_finish_valid) begin
+      assume (slot_live[ctrl_ring_finish.slot] && !ring_loader_slot_done[ctrl_ring_finish.slot]);
     end
-    if (output_regs_finish_valid) begin
-      assume (slot_live[output_regs_finish.slot] && !regs_slot_done[output_regs_finish.slot]);
+    if (output_ring_finish_valid) begin
+      assume (slot_live[output_ring_finish.slot] && !ring_loader_slot_done[output_ring_finish.slot]);
     end
-    if (loader_regs_finish_valid && ctrl_regs_finish_valid) begin
-      assume (loader_regs_finish.slot != ctrl_regs_finish.slot);
+    if (loader_ring_finish_valid && ctrl_ring_finish_valid) begin
+      assume (loader_ring_finish.slot != ctrl_ring_finish.slot);
     end
-    if (loader_regs_finish_valid && output_regs_finish_valid) begin
-      assume (loader_regs_finish.slot != output_regs_finish.slot);
+    if (loader_ring_finish_valid && output_ring_finish_valid) begin
+      assume (loader_ring_finish.slot != output_ring_finish.slot);
     end
-    if (ctrl_regs_finish_valid && output_regs_finish_valid) begin
-      assume (ctrl_regs_finish.slot != output_regs_finish.slot);
+    if (ctrl_ring_finish_valid && output_ring_finish_valid) begin
+      assume (ctrl_ring_finish.slot != output_ring_finish.slot);
     end
-    if (ctrl_regs_decide_valid) begin
-      assume (slot_live[ctrl_regs_decide_slot] && !regs_slot_done[ctrl_regs_decide_slot]);
+    if (ctrl_ring_decide_valid) begin
+      assume (slot_live[ctrl_ring_decide_slot] && !ring_loader_slot_done[ctrl_ring_decide_slot]);
     end
   end
 
@@ -215,7 +215,7 @@ module htd_regs_queue_props
       if (track_q == TRACK_RING) begin
         assert (ahead_q < ring_used);
         assert (slot_t'(head_slot + ahead_q[SLOT_WIDTH-1:0]) == tracked_slot_q);
-        assert (regs_slot_tag[tracked_slot_q] == tracked_tag_q);
+        assert (ring_loader_slot_tag[tracked_slot_q] == tracked_tag_q);
       end
 
       // Retired in push order with its own tag

@@ -75,8 +75,8 @@ module tb_ext_output;
   logic [OUT_DATA_WIDTH-1:0] hard_tdata;
   logic [OUT_USER_WIDTH-1:0] hard_tuser;
   logic hard_tlast;
-  logic output_regs_finish_valid;
-  finish_t output_regs_finish;
+  logic output_ring_finish_valid;
+  finish_t output_ring_finish;
 
   // TESTBENCH STATE
   int pass_count = 0;
@@ -172,8 +172,8 @@ module tb_ext_output;
       .crc_out_pass            (crc_out_pass),
       .output_ext_release_valid(output_ext_release_valid),
       .output_ext_release_buf  (output_ext_release_buf),
-      .output_regs_finish_valid(output_regs_finish_valid),
-      .output_regs_finish      (output_regs_finish)
+      .output_ring_finish_valid(output_ring_finish_valid),
+      .output_ring_finish      (output_ring_finish)
   );
 
   // CLOCK
@@ -693,7 +693,7 @@ module tb_ext_output;
       end
     end
 
-    if (rst_n && output_regs_finish_valid) begin
+    if (rst_n && output_ring_finish_valid) begin
       if (job_queue.size() == 0) begin
         $display("FAIL finish with no closed job");
         fail_count++;
@@ -703,11 +703,11 @@ module tb_ext_output;
         automatic string name;
         if (beat_index != beats) job_errors++;
         finish_log.push_back('{beat_index, cycle, beats > 0 ? last_beat_cycle : -1});
-        if (output_regs_finish.slot !== slot_t'(job.slot)) job_errors++;
-        if (output_regs_finish.status !== (job.aborted ? STATUS_ABORTED : STATUS_OK)) job_errors++;
-        if (output_regs_finish.halves !== half_count_t'(job.halves)) job_errors++;
-        if (output_regs_finish.crc_pass !== (job.aborted ? 1'b0 : job.crc_pass)) job_errors++;
-        if (output_regs_finish.stop !== stop_reason_e'(job.stop)) job_errors++;
+        if (output_ring_finish.slot !== slot_t'(job.slot)) job_errors++;
+        if (output_ring_finish.status !== (job.aborted ? STATUS_ABORTED : STATUS_OK)) job_errors++;
+        if (output_ring_finish.halves !== half_count_t'(job.halves)) job_errors++;
+        if (output_ring_finish.crc_pass !== (job.aborted ? 1'b0 : job.crc_pass)) job_errors++;
+        if (output_ring_finish.stop !== stop_reason_e'(job.stop)) job_errors++;
         if (output_ext_release_buf !== hd_buf_t'(job.buffer)) job_errors++;
         name = $sformatf("job_k%0d_p%0d", job.k, 1 << job.log2p);
         if (job.aborted) name = {name, "_aborted"};

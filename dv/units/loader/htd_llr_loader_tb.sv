@@ -66,8 +66,8 @@ module htd_llr_loader_tb
     output llr_t  tail            [TAIL_LLRS]
 );
 
-  tag_t [QUEUE_DEPTH-1:0] regs_slot_tag;
-  finish_t loader_regs_finish;
+  tag_t [QUEUE_DEPTH-1:0] ring_loader_slot_tag;
+  finish_t loader_ring_finish;
   job_cfg_t ctrl_job_cfg;
   half_cfg_t ctrl_half_cfg;
   agu_issue_t agu_issue;
@@ -80,7 +80,7 @@ module htd_llr_loader_tb
   // Fields the loader does not use carry noise.
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      regs_slot_tag[i] = slot_tag[i];
+      ring_loader_slot_tag[i] = slot_tag[i];
     end
     ctrl_job_cfg = job_cfg_t'({$bits(job_cfg_t) / 32 + 1{noise}});
     ctrl_job_cfg.side = cfg_side;
@@ -97,10 +97,10 @@ module htd_llr_loader_tb
   // in that cycle passes to the register.
   load_entry_t [QUEUE_DEPTH-1:0] ring_entry;
   load_entry_t push_entry;
-  slot_t loader_regs_read_slot;
+  slot_t loader_ring_read_slot;
   slot_t read_next_slot;
-  load_entry_t regs_loader_cur;
-  load_entry_t regs_loader_next;
+  load_entry_t ring_loader_cur;
+  load_entry_t ring_loader_next;
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
@@ -113,18 +113,18 @@ module htd_llr_loader_tb
     push_entry.seg_len = push_seg_len;
   end
 
-  assign read_next_slot = loader_regs_read_slot + 1'b1;
+  assign read_next_slot = loader_ring_read_slot + 1'b1;
 
   always_ff @(posedge clk) begin
-    if (push_valid && (push_slot == loader_regs_read_slot)) begin
-      regs_loader_cur <= push_entry;
+    if (push_valid && (push_slot == loader_ring_read_slot)) begin
+      ring_loader_cur <= push_entry;
     end else begin
-      regs_loader_cur <= ring_entry[loader_regs_read_slot];
+      ring_loader_cur <= ring_entry[loader_ring_read_slot];
     end
     if (push_valid && (push_slot == read_next_slot)) begin
-      regs_loader_next <= push_entry;
+      ring_loader_next <= push_entry;
     end else begin
-      regs_loader_next <= ring_entry[read_next_slot];
+      ring_loader_next <= ring_entry[read_next_slot];
     end
   end
 
@@ -147,21 +147,21 @@ module htd_llr_loader_tb
       .llr_tdata                 (llr_tdata),
       .llr_tuser                 (llr_tuser),
       .llr_tlast                 (llr_tlast),
-      .regs_slot_tag             (regs_slot_tag),
-      .regs_slot_done            (slot_done),
-      .regs_slot_abort           (slot_abort),
-      .regs_q_tail               (q_tail),
-      .loader_regs_read_slot     (loader_regs_read_slot),
-      .regs_loader_cur           (regs_loader_cur),
-      .regs_loader_next          (regs_loader_next),
-      .loader_regs_finish_valid  (finish_valid),
-      .loader_regs_finish        (loader_regs_finish),
-      .loader_regs_reserve_valid (reserve_valid),
-      .loader_regs_reserve_tag   (reserve_tag),
-      .loader_regs_free_valid    (free_valid),
-      .loader_regs_free_tag      (free_tag),
-      .loader_regs_free_all      (free_all),
-      .loader_regs_unknown_packet(unknown_packet),
+      .ring_loader_slot_tag      (ring_loader_slot_tag),
+      .ring_loader_slot_done     (slot_done),
+      .ring_slot_abort           (slot_abort),
+      .ring_loader_tail          (q_tail),
+      .loader_ring_read_slot     (loader_ring_read_slot),
+      .ring_loader_cur           (ring_loader_cur),
+      .ring_loader_next          (ring_loader_next),
+      .loader_ring_finish_valid  (finish_valid),
+      .loader_ring_finish        (loader_ring_finish),
+      .loader_ring_reserve_valid (reserve_valid),
+      .loader_ring_reserve_tag   (reserve_tag),
+      .loader_ring_free_valid    (free_valid),
+      .loader_ring_free_tag      (free_tag),
+      .loader_ring_free_all      (free_all),
+      .loader_ring_unknown_packet(unknown_packet),
       .loader_ctrl_job_valid     (job_valid),
       .loader_ctrl_job_slot      (job_slot),
       .loader_ctrl_job_side      (job_side),
@@ -176,11 +176,11 @@ module htd_llr_loader_tb
       .loader_siso_tail          (loader_siso_tail)
   );
 
-  assign finish_slot = loader_regs_finish.slot;
-  assign finish_status = loader_regs_finish.status;
-  assign finish_halves = loader_regs_finish.halves;
-  assign finish_crc_pass = loader_regs_finish.crc_pass;
-  assign finish_stop = loader_regs_finish.stop;
+  assign finish_slot = loader_ring_finish.slot;
+  assign finish_status = loader_ring_finish.status;
+  assign finish_halves = loader_ring_finish.halves;
+  assign finish_crc_pass = loader_ring_finish.crc_pass;
+  assign finish_stop = loader_ring_finish.stop;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_SISO; p++) begin

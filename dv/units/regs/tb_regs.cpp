@@ -322,9 +322,9 @@ class Bench {
     forced_read_slot_ = read_slot;
     forced_job_slot_ = job_slot;
   }
-  LoadEntry loader_cur() const { return unpack_load_entry(dut_->regs_loader_cur); }
-  LoadEntry loader_next() const { return unpack_load_entry(dut_->regs_loader_next); }
-  SlotEntry ctrl_next() const { return unpack_slot_entry(dut_->regs_ctrl_next.data()); }
+  LoadEntry loader_cur() const { return unpack_load_entry(dut_->ring_loader_cur); }
+  LoadEntry loader_next() const { return unpack_load_entry(dut_->ring_loader_next); }
+  SlotEntry ctrl_next() const { return unpack_slot_entry(dut_->ring_ctrl_next.data()); }
 
  private:
   void idle_inputs() { drive(CycleIn()); }
@@ -337,24 +337,24 @@ class Bench {
     dut_->apb_pwdata = in.apb.pwdata;
     dut_->apb_pstrb = in.apb.pstrb;
     dut_->apb_pprot = in.apb.psel ? 2 : 0;
-    dut_->loader_regs_finish_valid = in.finish[SRC_LOADER].valid;
-    dut_->loader_regs_finish = pack_finish(in.finish[SRC_LOADER]);
-    dut_->ctrl_regs_finish_valid = in.finish[SRC_CTRL].valid;
-    dut_->ctrl_regs_finish = pack_finish(in.finish[SRC_CTRL]);
-    dut_->output_regs_finish_valid = in.finish[SRC_OUTPUT].valid;
-    dut_->output_regs_finish = pack_finish(in.finish[SRC_OUTPUT]);
-    dut_->ctrl_regs_decide_valid = in.decide_valid;
-    dut_->ctrl_regs_decide_slot = in.decide_slot;
-    dut_->loader_regs_reserve_valid = in.reserve_valid;
-    dut_->loader_regs_reserve_tag = in.reserve_tag;
-    dut_->loader_regs_free_valid = in.free_valid;
-    dut_->loader_regs_free_tag = in.free_tag;
-    dut_->loader_regs_free_all = in.free_all;
-    dut_->loader_regs_unknown_packet = in.unknown_packet;
+    dut_->loader_ring_finish_valid = in.finish[SRC_LOADER].valid;
+    dut_->loader_ring_finish = pack_finish(in.finish[SRC_LOADER]);
+    dut_->ctrl_ring_finish_valid = in.finish[SRC_CTRL].valid;
+    dut_->ctrl_ring_finish = pack_finish(in.finish[SRC_CTRL]);
+    dut_->output_ring_finish_valid = in.finish[SRC_OUTPUT].valid;
+    dut_->output_ring_finish = pack_finish(in.finish[SRC_OUTPUT]);
+    dut_->ctrl_ring_decide_valid = in.decide_valid;
+    dut_->ctrl_ring_decide_slot = in.decide_slot;
+    dut_->loader_ring_reserve_valid = in.reserve_valid;
+    dut_->loader_ring_reserve_tag = in.reserve_tag;
+    dut_->loader_ring_free_valid = in.free_valid;
+    dut_->loader_ring_free_tag = in.free_tag;
+    dut_->loader_ring_free_all = in.free_all;
+    dut_->loader_ring_unknown_packet = in.unknown_packet;
     dut_->siso_regs_busy = in.siso_busy;
     dut_->ctrl_regs_half_done = in.half_done;
-    dut_->loader_regs_read_slot = in.read_slot & 15u;
-    dut_->loader_regs_job_slot = in.job_slot & 15u;
+    dut_->loader_ring_read_slot = in.read_slot & 15u;
+    dut_->loader_ring_job_slot = in.job_slot & 15u;
   }
 
   // The loader ports show the named slot as it is after the cycle's push, and the controller
@@ -377,14 +377,14 @@ class Bench {
   }
 
   void compare_ports() {
-    compare_load_port("regs_loader_cur", loader_cur(), port_cur_, port_slot_);
-    compare_load_port("regs_loader_next", loader_next(), port_next_, (port_slot_ + 1) & 15u);
+    compare_load_port("ring_loader_cur", loader_cur(), port_cur_, port_slot_);
+    compare_load_port("ring_loader_next", loader_next(), port_next_, (port_slot_ + 1) & 15u);
     if (!port_ctrl_.written) return;
     SlotEntry got = ctrl_next();
     if (!(got.desc == port_ctrl_.desc))
-      fail("regs_ctrl_next descriptor of slot %u differs from the model", port_job_slot_);
+      fail("ring_ctrl_next descriptor of slot %u differs from the model", port_job_slot_);
     if (!(got.geom == port_ctrl_.geom))
-      fail("regs_ctrl_next geometry of slot %u: log2p %u seg_len %u last_step %u, model %u %u %u",
+      fail("ring_ctrl_next geometry of slot %u: log2p %u seg_len %u last_step %u, model %u %u %u",
            port_job_slot_, got.geom.log2p, got.geom.seg_len, got.geom.last_step,
            port_ctrl_.geom.log2p, port_ctrl_.geom.seg_len, port_ctrl_.geom.last_step);
   }
@@ -398,17 +398,17 @@ class Bench {
   }
 
   void compare_ring() {
-    if (dut_->regs_q_tail != model_.tail()) fail("regs_q_tail %u, model %u", dut_->regs_q_tail, model_.tail());
-    if (dut_->regs_slot_done != model_.done_mask())
-      fail("regs_slot_done 0x%04x, model 0x%04x", dut_->regs_slot_done, model_.done_mask());
-    if (dut_->regs_slot_abort != model_.abort_mask())
-      fail("regs_slot_abort 0x%04x, model 0x%04x", dut_->regs_slot_abort, model_.abort_mask());
-    const uint32_t *words = dut_->regs_slot_tag.data();
+    if (dut_->ring_loader_tail != model_.tail()) fail("ring_loader_tail %u, model %u", dut_->ring_loader_tail, model_.tail());
+    if (dut_->ring_loader_slot_done != model_.done_mask())
+      fail("ring_loader_slot_done 0x%04x, model 0x%04x", dut_->ring_loader_slot_done, model_.done_mask());
+    if (dut_->ring_slot_abort != model_.abort_mask())
+      fail("ring_slot_abort 0x%04x, model 0x%04x", dut_->ring_slot_abort, model_.abort_mask());
+    const uint32_t *words = dut_->ring_loader_slot_tag.data();
     for (size_t j = 0; j < model_.ring().size(); ++j) {
       unsigned slot = model_.slot_of(j);
       unsigned got = unsigned(wide_bits(words, slot * TAG_BITS, TAG_BITS));
       if (got != model_.ring()[j].desc.tag)
-        fail("regs_slot_tag[%u] 0x%02x, model 0x%02x", slot, got, model_.ring()[j].desc.tag);
+        fail("ring_loader_slot_tag[%u] 0x%02x, model 0x%02x", slot, got, model_.ring()[j].desc.tag);
     }
     compare_ports();
   }
