@@ -550,17 +550,23 @@ Job ring (``htd_job_ring`` in ``htd_regs``)
    ``ring_loader_slot_done[16]``, ``ring_slot_abort[16]`` (also read by the
    controller) and ``ring_loader_tail`` (5-bit pointer with wrap bit), all
    from flops, and serves the slot entries through registered read ports.
-   Units finish a slot with ``*_ring_finish_valid`` and ``*_ring_finish``
-   (``finish_t``), and several units may finish different slots in one cycle.
-   A rejected descriptor is finished at push. ``htd_iter_ctrl`` marks a slot
-   decided with ``ctrl_ring_decide_valid`` and ``ctrl_ring_decide_slot``. They
-   are driven in the cycle of the decision, from the controller's flops, the
-   half results of the extrinsic memory and the CRC unit, and the slot's abort
-   flag. An abort marks the oldest live slot with the tag that is not done,
-   decided or already abort-marked. A decision or a finish in the cycle of the
-   abort write excludes its slot as well, so the abort then looks for another
-   job. A slot is therefore never both abort-marked and decided, and an
-   abort-marked slot is always finished ABORTED. The checkers assert both.
+   The controller and the output unit finish a slot with
+   ``*_ring_finish_valid`` and ``*_ring_finish`` (``finish_t``), the loader
+   with its event register (below), and several units may finish different
+   slots in one cycle. A rejected descriptor is finished at push.
+   ``htd_iter_ctrl`` marks a slot decided with ``ctrl_ring_decide_valid`` and
+   ``ctrl_ring_decide_slot``. They are driven in the cycle of the decision,
+   from the controller's flops, the half results of the extrinsic memory and
+   the CRC unit, and the slot's abort flag.
+
+   An abort marks the oldest slot with the tag, counted from the head, that is
+   still open: not done, not decided and not already abort-marked. A slot that
+   is decided or finished in the access cycle of the abort write is not open
+   either, so the abort then looks for another job. For the loader the
+   finishing slot is the one in its event register. A slot is therefore never
+   both abort-marked and decided, and an abort-marked slot always completes
+   ABORTED. The checkers assert both, and they assert the abort's target
+   against their own search from the head.
 
 Ring read ports
    The loader and the controller name a slot from one of their flops, and the
@@ -607,6 +613,70 @@ Ring read ports
    ``ring_slot_abort`` and ``ring_loader_tail``. The controller port has no
    bypass, because a push never writes a live slot.
 
+Loader events
+   The loader reports to the ring through one register of type
+   ``load_event_t`` (``loader_ring_event``), reset to zero, with no logic
+   after it. The loader takes every decision in the cycle D in which it
+   places the beat or reaches the job, and its own state moves on in D: the
+   drop, the freed side, the step of the expected pointer, the new placement
+   and the pop of the input buffer. The register holds what the ring must
+   apply, and the ring applies it in D + 1.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Field
+        - Meaning
+      * - ``finish_valid``, ``finish``
+        - The expected job fails, INPUT_ERROR or ABORTED, with zero halves
+      * - ``finish_queued``
+        - The failed job had placed no beat. A beat placed in D counts, so a
+          one-beat packet never sets it
+      * - ``reserve_valid``, ``reserve_tag``
+        - A queued job that the loader found aborted reserves its tag. The tag
+          is the failed job's tag with every finish
+      * - ``free_valid``, ``free_tag``
+        - A sop beat whose tag matches no waiting job was dropped, which ends
+          that tag's reservation
+      * - ``free_all``
+        - The first beat of the expected job was placed, which ends every
+          reservation
+      * - ``unknown_packet``
+        - Sets ``STATUS.UNKNOWN_PACKET`` in ``htd_regs``
+
+   The ring applies a finish to the slot's result and done flag, skips that
+   slot in the abort search of the same cycle, and applies the reservations
+   with a reservation winning over the end of the same tag's reservation.
+   The end of every reservation never comes with a reservation, because the
+   two follow from different steps of the loader.
+
+   An abort written in D sets the slot's abort flag at the end of D, too late
+   for the loader's decision, so the loader may still report INPUT_ERROR for
+   that job. When the ring applies an INPUT_ERROR finish to an abort-marked
+   slot, the job completes ABORTED instead, and when ``finish_queued`` is set
+   it also reserves ``reserve_tag``. This is the result the loader would have
+   reported had it seen the abort a cycle earlier. Without it the abort would
+   mark a job that then completes INPUT_ERROR, which breaks the rule that an
+   abort-marked slot completes ABORTED, and a stale packet of a job passed
+   over could load into a later job with the same tag. The loader behaves in
+   the same way in both cases.
+
+   The cycles that follow, with D the decision cycle:
+
+   * A job fails in D + 1 and its completion enters the FIFO from D + 2.
+   * An abort written in D or earlier completes the job ABORTED. One written
+     in D + 1 finds the slot finishing, so the input error wins and the abort
+     looks for another job.
+   * The loader sees an abort flag in the cycle after the abort's access
+     cycle, so a loading job or a queued job it has reached finishes ABORTED
+     two cycles after the access cycle.
+   * Passing over jobs for a later job's packet takes one loader step per
+     job, rejected and aborted jobs included. Each job failed in its step
+     finishes one cycle later, and the first beat is placed into the matching
+     job in the cycle after the step for the last job before it.
+   * ``STATUS.UNKNOWN_PACKET`` and the end of one or of every reservation
+     take effect in D + 1.
+
 Loader to controller
    ``loader_ctrl_job_valid``, ``loader_ctrl_job_slot``, ``loader_ctrl_job_side``
    and ``ctrl_loader_job_ready`` hand over loaded jobs in order. The controller
@@ -620,30 +690,11 @@ Loader to controller
    can register ``ring_ctrl_next`` for ``loader_ctrl_job_slot`` a cycle ahead
    of the take.
 
-   Every ``htd_llr_loader`` output leaves a flop except the following.
-
-   .. list-table::
-      :header-rows: 1
-
-      * - Output
-        - Reason
-      * - ``llr_tready``
-        - Decoded from the input FIFO's count flops and gated by the
-          ``reset_loader_in_service`` flop. A register would delay the first
-          ready after reset by a cycle.
-      * - ``loader_ring_finish*``, ``loader_ring_reserve*``,
-          ``loader_ring_free*``, ``loader_ring_unknown_packet``
-        - Decided from the ring flags and the head beat of the same cycle.
-          The specification fixes the cycles of INPUT_ERROR, of queued-abort
-          completions, of tag reservations and of UNKNOWN_PACKET, and an abort
-          written in the cycle of an input error must meet it there.
-
-   These events cross two units in one cycle, so ``syn/constraint.sdc`` gives
-   them their own input budget at ``htd_regs``. They arrive at 60% of the
-   period, the end of the loader's 40% output budget, and the ring has the
-   remaining 40% for its logic behind them. The other ring inputs, among them
-   ``loader_ring_read_slot`` and ``loader_ring_job_slot``, keep the common
-   input budget of 40%.
+   Every ``htd_llr_loader`` output leaves a flop except ``llr_tready``. It is
+   decoded from the input FIFO's count flops and gated by the
+   ``reset_loader_in_service`` flop, because a register would delay the first
+   ready after reset by a cycle. The read slot ``loader_ring_read_slot`` is the
+   expected pointer flop itself.
 
 Job and half configuration
    ``ctrl_job_cfg`` (``job_cfg_t``) holds the decoding job and changes only with

@@ -34,21 +34,16 @@ module htd_job_ring
     output slot_entry_t ring_ctrl_next,
 
     // FINISH EVENTS
-    input logic    loader_ring_finish_valid,
-    input finish_t loader_ring_finish,
-    input logic    ctrl_ring_finish_valid,
-    input finish_t ctrl_ring_finish,
-    input logic    output_ring_finish_valid,
-    input finish_t output_ring_finish,
-    input logic    ctrl_ring_decide_valid,
-    input slot_t   ctrl_ring_decide_slot,
-
-    // TAG RESERVATIONS
-    input logic loader_ring_reserve_valid,
-    input tag_t loader_ring_reserve_tag,
-    input logic loader_ring_free_valid,
-    input tag_t loader_ring_free_tag,
-    input logic loader_ring_free_all
+    // verilator lint_off UNUSEDSIGNAL
+    // The register file applies the unknown-packet flag of the loader's event.
+    input load_event_t loader_ring_event,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic        ctrl_ring_finish_valid,
+    input finish_t     ctrl_ring_finish,
+    input logic        output_ring_finish_valid,
+    input finish_t     output_ring_finish,
+    input logic        ctrl_ring_decide_valid,
+    input slot_t       ctrl_ring_decide_slot
 );
 
   localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH;
@@ -152,6 +147,32 @@ module htd_job_ring
     push_result.stop = STOP_NONE;
   end
 
+  // LOADER EVENT
+  // The loader decides an input error a cycle before it arrives here, so an
+  // abort written in the decision cycle has already marked the slot. The job
+  // then completes ABORTED, and a job that had placed no beat reserves its tag
+  // as a queued job aborted a cycle earlier would.
+  logic loader_finish_valid;
+  finish_t loader_finish;
+  logic loader_abort_meets_error;
+  logic reserve_valid;
+  tag_t reserve_tag;
+
+  assign loader_finish_valid = loader_ring_event.finish_valid;
+  assign loader_abort_meets_error = loader_finish_valid
+      && (loader_ring_event.finish.status == STATUS_INPUT_ERROR)
+      && slot_abort_q[loader_ring_event.finish.slot];
+  assign reserve_valid = loader_ring_event.reserve_valid
+      || (loader_abort_meets_error && loader_ring_event.finish_queued);
+  assign reserve_tag = loader_ring_event.reserve_tag;
+
+  always_comb begin
+    loader_finish = loader_ring_event.finish;
+    if (loader_abort_meets_error) begin
+      loader_finish.status = STATUS_ABORTED;
+    end
+  end
+
   // ABORT RESOLUTION
   logic [QUEUE_DEPTH-1:0] abort_candidate;
   logic [QUEUE_DEPTH-1:0] abort_candidate_upper;
@@ -165,7 +186,7 @@ module htd_job_ring
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
       decide_onehot[i] = ctrl_ring_decide_valid && (ctrl_ring_decide_slot == slot_t'(i));
-      slot_finishing[i] = (loader_ring_finish_valid && (loader_ring_finish.slot == slot_t'(i)))
+      slot_finishing[i] = (loader_finish_valid && (loader_finish.slot == slot_t'(i)))
           || (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i)))
           || (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i)));
       abort_candidate[i] = slot_live[i]
@@ -229,8 +250,8 @@ module htd_job_ring
       if (slot_push[i]) begin
         slot_result_d[i] = push_result;
         slot_result_write[i] = push_reject;
-      end else if (loader_ring_finish_valid && (loader_ring_finish.slot == slot_t'(i))) begin
-        slot_result_d[i] = finish_result(loader_ring_finish);
+      end else if (loader_finish_valid && (loader_finish.slot == slot_t'(i))) begin
+        slot_result_d[i] = finish_result(loader_finish);
       end else if (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i))) begin
         slot_result_d[i] = finish_result(ctrl_ring_finish);
       end else if (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i))) begin
@@ -293,9 +314,9 @@ module htd_job_ring
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      reserve_set[t] = loader_ring_reserve_valid && (loader_ring_reserve_tag == tag_t'(t));
-      reserve_free[t] = loader_ring_free_all
-          || (loader_ring_free_valid && (loader_ring_free_tag == tag_t'(t)));
+      reserve_set[t] = reserve_valid && (reserve_tag == tag_t'(t));
+      reserve_free[t] = loader_ring_event.free_all
+          || (loader_ring_event.free_valid && (loader_ring_event.free_tag == tag_t'(t)));
     end
   end
 

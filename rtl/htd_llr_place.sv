@@ -24,14 +24,7 @@ module htd_llr_place
     output slot_t                         loader_ring_read_slot,
     input  load_entry_t                   ring_loader_cur,
     input  load_entry_t                   ring_loader_next,
-    output logic                          loader_ring_finish_valid,
-    output finish_t                       loader_ring_finish,
-    output logic                          loader_ring_reserve_valid,
-    output tag_t                          loader_ring_reserve_tag,
-    output logic                          loader_ring_free_valid,
-    output tag_t                          loader_ring_free_tag,
-    output logic                          loader_ring_free_all,
-    output logic                          loader_ring_unknown_packet,
+    output load_event_t                   loader_ring_event,
 
     // LOADED JOB HAND-OVER
     output logic  loader_ctrl_job_valid,
@@ -135,6 +128,7 @@ module htd_llr_place
   logic advance;
   logic finish_valid;
   job_status_e finish_status;
+  logic finish_queued;
   logic reserve_valid;
   logic free_valid;
   logic free_all;
@@ -153,6 +147,7 @@ module htd_llr_place
     advance = 1'b0;
     finish_valid = 1'b0;
     finish_status = STATUS_INPUT_ERROR;
+    finish_queued = 1'b0;
     reserve_valid = 1'b0;
     free_valid = 1'b0;
     free_all = 1'b0;
@@ -207,6 +202,7 @@ module htd_llr_place
         advance = 1'b1;
         finish_valid = 1'b1;
         finish_status = STATUS_ABORTED;
+        finish_queued = 1'b1;
         reserve_valid = 1'b1;
       end
 
@@ -238,6 +234,7 @@ module htd_llr_place
         end else if (later_match) begin
           advance = 1'b1;
           finish_valid = 1'b1;
+          finish_queued = 1'b1;
         end else begin
           place_fifo_pop = 1'b1;
           unknown_packet = 1'b1;
@@ -340,20 +337,36 @@ module htd_llr_place
     end
   end
 
-  // OUTPUTS
-  assign loader_ring_finish_valid = finish_valid;
-  assign loader_ring_finish.slot = expected_slot;
-  assign loader_ring_finish.status = finish_status;
-  assign loader_ring_finish.halves = '0;
-  assign loader_ring_finish.crc_pass = 1'b0;
-  assign loader_ring_finish.stop = STOP_NONE;
-  assign loader_ring_reserve_valid = reserve_valid;
-  assign loader_ring_reserve_tag = expected_entry.tag;
-  assign loader_ring_free_valid = free_valid;
-  assign loader_ring_free_tag = fifo_place_tag;
-  assign loader_ring_free_all = free_all;
-  assign loader_ring_unknown_packet = unknown_packet;
+  // RING EVENT
+  // The ring applies each decision in the cycle after it, from this register.
+  load_event_t event_d;
+  load_event_t event_q;
 
+  always_comb begin
+    event_d = '0;
+    event_d.finish_valid = finish_valid;
+    event_d.finish.slot = expected_slot;
+    event_d.finish.status = finish_status;
+    event_d.finish.stop = STOP_NONE;
+    event_d.finish_queued = finish_queued;
+    event_d.reserve_valid = reserve_valid;
+    event_d.reserve_tag = expected_entry.tag;
+    event_d.free_valid = free_valid;
+    event_d.free_tag = fifo_place_tag;
+    event_d.free_all = free_all;
+    event_d.unknown_packet = unknown_packet;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+    end else begin
+      event_q <= event_d;
+    end
+  end
+
+  // OUTPUTS
+  assign loader_ring_event = event_q;
   assign loader_ring_read_slot = expected_slot;
 
   assign loader_ctrl_job_valid = job_valid_q;

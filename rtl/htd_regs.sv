@@ -33,22 +33,13 @@ module htd_regs
     output slot_entry_t                   ring_ctrl_next,
 
     // FINISH EVENTS
-    input logic    loader_ring_finish_valid,
-    input finish_t loader_ring_finish,
-    input logic    ctrl_ring_finish_valid,
-    input finish_t ctrl_ring_finish,
-    input logic    output_ring_finish_valid,
-    input finish_t output_ring_finish,
-    input logic    ctrl_ring_decide_valid,
-    input slot_t   ctrl_ring_decide_slot,
-
-    // LOADER EVENTS
-    input logic loader_ring_reserve_valid,
-    input tag_t loader_ring_reserve_tag,
-    input logic loader_ring_free_valid,
-    input tag_t loader_ring_free_tag,
-    input logic loader_ring_free_all,
-    input logic loader_ring_unknown_packet,
+    input load_event_t loader_ring_event,
+    input logic        ctrl_ring_finish_valid,
+    input finish_t     ctrl_ring_finish,
+    input logic        output_ring_finish_valid,
+    input finish_t     output_ring_finish,
+    input logic        ctrl_ring_decide_valid,
+    input slot_t       ctrl_ring_decide_slot,
 
     // STATISTICS
     input logic siso_regs_busy,
@@ -262,40 +253,34 @@ module htd_regs
   assign abort_tag = abort_word.tag;
 
   htd_job_ring u_job_ring (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .apb_ring_push_valid      (push_fire),
-      .apb_ring_push_desc       (push_desc),
-      .apb_ring_abort_valid     (abort_fire),
-      .apb_ring_abort_tag       (abort_tag),
-      .ring_apb_abort_match     (abort_match),
-      .ring_apb_full            (ring_full),
-      .ring_apb_used            (ring_used),
-      .ring_comp_valid          (comp_push_valid),
-      .comp_ring_ready          (comp_push_ready),
-      .ring_comp_data           (comp_push_data),
-      .ring_loader_slot_tag     (ring_loader_slot_tag),
-      .ring_loader_slot_done    (ring_loader_slot_done),
-      .ring_slot_abort          (ring_slot_abort),
-      .ring_loader_tail         (ring_loader_tail),
-      .loader_ring_read_slot    (loader_ring_read_slot),
-      .ring_loader_cur          (ring_loader_cur),
-      .ring_loader_next         (ring_loader_next),
-      .loader_ring_job_slot     (loader_ring_job_slot),
-      .ring_ctrl_next           (ring_ctrl_next),
-      .loader_ring_finish_valid (loader_ring_finish_valid),
-      .loader_ring_finish       (loader_ring_finish),
-      .ctrl_ring_finish_valid   (ctrl_ring_finish_valid),
-      .ctrl_ring_finish         (ctrl_ring_finish),
-      .output_ring_finish_valid (output_ring_finish_valid),
-      .output_ring_finish       (output_ring_finish),
-      .ctrl_ring_decide_valid   (ctrl_ring_decide_valid),
-      .ctrl_ring_decide_slot    (ctrl_ring_decide_slot),
-      .loader_ring_reserve_valid(loader_ring_reserve_valid),
-      .loader_ring_reserve_tag  (loader_ring_reserve_tag),
-      .loader_ring_free_valid   (loader_ring_free_valid),
-      .loader_ring_free_tag     (loader_ring_free_tag),
-      .loader_ring_free_all     (loader_ring_free_all)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_ring_push_valid     (push_fire),
+      .apb_ring_push_desc      (push_desc),
+      .apb_ring_abort_valid    (abort_fire),
+      .apb_ring_abort_tag      (abort_tag),
+      .ring_apb_abort_match    (abort_match),
+      .ring_apb_full           (ring_full),
+      .ring_apb_used           (ring_used),
+      .ring_comp_valid         (comp_push_valid),
+      .comp_ring_ready         (comp_push_ready),
+      .ring_comp_data          (comp_push_data),
+      .ring_loader_slot_tag    (ring_loader_slot_tag),
+      .ring_loader_slot_done   (ring_loader_slot_done),
+      .ring_slot_abort         (ring_slot_abort),
+      .ring_loader_tail        (ring_loader_tail),
+      .loader_ring_read_slot   (loader_ring_read_slot),
+      .ring_loader_cur         (ring_loader_cur),
+      .ring_loader_next        (ring_loader_next),
+      .loader_ring_job_slot    (loader_ring_job_slot),
+      .ring_ctrl_next          (ring_ctrl_next),
+      .loader_ring_event       (loader_ring_event),
+      .ctrl_ring_finish_valid  (ctrl_ring_finish_valid),
+      .ctrl_ring_finish        (ctrl_ring_finish),
+      .output_ring_finish_valid(output_ring_finish_valid),
+      .output_ring_finish      (output_ring_finish),
+      .ctrl_ring_decide_valid  (ctrl_ring_decide_valid),
+      .ctrl_ring_decide_slot   (ctrl_ring_decide_slot)
   );
 
   // STAGING AND ENABLE REGISTERS
@@ -380,7 +365,7 @@ module htd_regs
     sticky_set = '0;
     sticky_set[STICKY_SLOT_FULL] = push_request && ring_full;
     sticky_set[STICKY_COMP_EMPTY] = completion_read && !comp_pop_valid;
-    sticky_set[STICKY_UNKNOWN_PACKET] = loader_ring_unknown_packet;
+    sticky_set[STICKY_UNKNOWN_PACKET] = loader_ring_event.unknown_packet;
     sticky_set[STICKY_ABORT_NO_MATCH] = abort_fire && !abort_match;
     sticky_clear = '0;
     if (apb_write && (apb_reg == REG_STATUS) && apb_pstrb[0]) begin

@@ -52,8 +52,7 @@ module htd_turbo_decoder
   load_entry_t ring_loader_cur;
   load_entry_t ring_loader_next;
   slot_entry_t ring_ctrl_next;
-  logic loader_ring_finish_valid;
-  finish_t loader_ring_finish;
+  load_event_t loader_ring_event;
   logic ctrl_ring_finish_valid;
   finish_t ctrl_ring_finish;
   logic output_ring_finish_valid;
@@ -61,12 +60,6 @@ module htd_turbo_decoder
   logic ctrl_ring_decide_valid;
   slot_t ctrl_ring_decide_slot;
   logic ctrl_regs_half_done;
-  logic loader_ring_reserve_valid;
-  tag_t loader_ring_reserve_tag;
-  logic loader_ring_free_valid;
-  tag_t loader_ring_free_tag;
-  logic loader_ring_free_all;
-  logic loader_ring_unknown_packet;
 
   // LOADER HAND-OVER
   logic loader_ctrl_job_valid;
@@ -141,84 +134,70 @@ module htd_turbo_decoder
 
   // REGISTERS AND JOB RING
   htd_regs u_regs (
-      .clk                       (clk),
-      .rst_n                     (rst_n_sync),
-      .reset_regs_in_service     (reset_in_service[PORT_APB]),
-      .apb_psel                  (apb_psel),
-      .apb_penable               (apb_penable),
-      .apb_pwrite                (apb_pwrite),
-      .apb_paddr                 (apb_paddr),
-      .apb_pwdata                (apb_pwdata),
-      .apb_pstrb                 (apb_pstrb),
-      .apb_pprot                 (apb_pprot),
-      .apb_pready                (apb_pready),
-      .apb_prdata                (apb_prdata),
-      .apb_pslverr               (apb_pslverr),
-      .irq                       (irq),
-      .ring_loader_slot_tag      (ring_loader_slot_tag),
-      .ring_loader_slot_done     (ring_loader_slot_done),
-      .ring_slot_abort           (ring_slot_abort),
-      .ring_loader_tail          (ring_loader_tail),
-      .loader_ring_read_slot     (loader_ring_read_slot),
-      .ring_loader_cur           (ring_loader_cur),
-      .ring_loader_next          (ring_loader_next),
-      .loader_ring_job_slot      (loader_ctrl_job_slot),
-      .ring_ctrl_next            (ring_ctrl_next),
-      .loader_ring_finish_valid  (loader_ring_finish_valid),
-      .loader_ring_finish        (loader_ring_finish),
-      .ctrl_ring_finish_valid    (ctrl_ring_finish_valid),
-      .ctrl_ring_finish          (ctrl_ring_finish),
-      .output_ring_finish_valid  (output_ring_finish_valid),
-      .output_ring_finish        (output_ring_finish),
-      .ctrl_ring_decide_valid    (ctrl_ring_decide_valid),
-      .ctrl_ring_decide_slot     (ctrl_ring_decide_slot),
-      .loader_ring_reserve_valid (loader_ring_reserve_valid),
-      .loader_ring_reserve_tag   (loader_ring_reserve_tag),
-      .loader_ring_free_valid    (loader_ring_free_valid),
-      .loader_ring_free_tag      (loader_ring_free_tag),
-      .loader_ring_free_all      (loader_ring_free_all),
-      .loader_ring_unknown_packet(loader_ring_unknown_packet),
-      .siso_regs_busy            (siso_busy),
-      .ctrl_regs_half_done       (ctrl_regs_half_done)
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .reset_regs_in_service   (reset_in_service[PORT_APB]),
+      .apb_psel                (apb_psel),
+      .apb_penable             (apb_penable),
+      .apb_pwrite              (apb_pwrite),
+      .apb_paddr               (apb_paddr),
+      .apb_pwdata              (apb_pwdata),
+      .apb_pstrb               (apb_pstrb),
+      .apb_pprot               (apb_pprot),
+      .apb_pready              (apb_pready),
+      .apb_prdata              (apb_prdata),
+      .apb_pslverr             (apb_pslverr),
+      .irq                     (irq),
+      .ring_loader_slot_tag    (ring_loader_slot_tag),
+      .ring_loader_slot_done   (ring_loader_slot_done),
+      .ring_slot_abort         (ring_slot_abort),
+      .ring_loader_tail        (ring_loader_tail),
+      .loader_ring_read_slot   (loader_ring_read_slot),
+      .ring_loader_cur         (ring_loader_cur),
+      .ring_loader_next        (ring_loader_next),
+      .loader_ring_job_slot    (loader_ctrl_job_slot),
+      .ring_ctrl_next          (ring_ctrl_next),
+      .loader_ring_event       (loader_ring_event),
+      .ctrl_ring_finish_valid  (ctrl_ring_finish_valid),
+      .ctrl_ring_finish        (ctrl_ring_finish),
+      .output_ring_finish_valid(output_ring_finish_valid),
+      .output_ring_finish      (output_ring_finish),
+      .ctrl_ring_decide_valid  (ctrl_ring_decide_valid),
+      .ctrl_ring_decide_slot   (ctrl_ring_decide_slot),
+      .siso_regs_busy          (siso_busy),
+      .ctrl_regs_half_done     (ctrl_regs_half_done)
   );
 
   // LLR LOADER
   htd_llr_loader u_llr_loader (
-      .clk                       (clk),
-      .rst_n                     (rst_n_sync),
-      .reset_loader_in_service   (reset_in_service[PORT_LLR]),
-      .llr_tvalid                (llr_tvalid),
-      .llr_tready                (llr_tready),
-      .llr_tdata                 (llr_tdata),
-      .llr_tuser                 (llr_tuser),
-      .llr_tlast                 (llr_tlast),
-      .ring_loader_slot_tag      (ring_loader_slot_tag),
-      .ring_loader_slot_done     (ring_loader_slot_done),
-      .ring_slot_abort           (ring_slot_abort),
-      .ring_loader_tail          (ring_loader_tail),
-      .loader_ring_read_slot     (loader_ring_read_slot),
-      .ring_loader_cur           (ring_loader_cur),
-      .ring_loader_next          (ring_loader_next),
-      .loader_ring_finish_valid  (loader_ring_finish_valid),
-      .loader_ring_finish        (loader_ring_finish),
-      .loader_ring_reserve_valid (loader_ring_reserve_valid),
-      .loader_ring_reserve_tag   (loader_ring_reserve_tag),
-      .loader_ring_free_valid    (loader_ring_free_valid),
-      .loader_ring_free_tag      (loader_ring_free_tag),
-      .loader_ring_free_all      (loader_ring_free_all),
-      .loader_ring_unknown_packet(loader_ring_unknown_packet),
-      .loader_ctrl_job_valid     (loader_ctrl_job_valid),
-      .loader_ctrl_job_slot      (loader_ctrl_job_slot),
-      .loader_ctrl_job_side      (loader_ctrl_job_side),
-      .ctrl_loader_job_ready     (ctrl_loader_job_ready),
-      .ctrl_loader_release_valid (ctrl_loader_release_valid),
-      .ctrl_loader_release_side  (ctrl_loader_release_side),
-      .ctrl_job_cfg              (ctrl_job_cfg),
-      .ctrl_half_cfg             (ctrl_half_cfg),
-      .ctrl_dp_flush             (ctrl_dp_flush),
-      .agu_issue                 (agu_issue),
-      .loader_siso_chan          (loader_siso_chan),
-      .loader_siso_tail          (loader_siso_tail)
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .reset_loader_in_service  (reset_in_service[PORT_LLR]),
+      .llr_tvalid               (llr_tvalid),
+      .llr_tready               (llr_tready),
+      .llr_tdata                (llr_tdata),
+      .llr_tuser                (llr_tuser),
+      .llr_tlast                (llr_tlast),
+      .ring_loader_slot_tag     (ring_loader_slot_tag),
+      .ring_loader_slot_done    (ring_loader_slot_done),
+      .ring_slot_abort          (ring_slot_abort),
+      .ring_loader_tail         (ring_loader_tail),
+      .loader_ring_read_slot    (loader_ring_read_slot),
+      .ring_loader_cur          (ring_loader_cur),
+      .ring_loader_next         (ring_loader_next),
+      .loader_ring_event        (loader_ring_event),
+      .loader_ctrl_job_valid    (loader_ctrl_job_valid),
+      .loader_ctrl_job_slot     (loader_ctrl_job_slot),
+      .loader_ctrl_job_side     (loader_ctrl_job_side),
+      .ctrl_loader_job_ready    (ctrl_loader_job_ready),
+      .ctrl_loader_release_valid(ctrl_loader_release_valid),
+      .ctrl_loader_release_side (ctrl_loader_release_side),
+      .ctrl_job_cfg             (ctrl_job_cfg),
+      .ctrl_half_cfg            (ctrl_half_cfg),
+      .ctrl_dp_flush            (ctrl_dp_flush),
+      .agu_issue                (agu_issue),
+      .loader_siso_chan         (loader_siso_chan),
+      .loader_siso_tail         (loader_siso_tail)
   );
 
   // ITERATION CONTROLLER

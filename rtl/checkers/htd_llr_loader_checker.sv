@@ -30,14 +30,7 @@ module htd_llr_loader_checker
     input slot_t                         loader_ring_read_slot,
     input load_entry_t                   ring_loader_cur,
     input load_entry_t                   ring_loader_next,
-    input logic                          loader_ring_finish_valid,
-    input finish_t                       loader_ring_finish,
-    input logic                          loader_ring_reserve_valid,
-    input tag_t                          loader_ring_reserve_tag,
-    input logic                          loader_ring_free_valid,
-    input tag_t                          loader_ring_free_tag,
-    input logic                          loader_ring_free_all,
-    input logic                          loader_ring_unknown_packet,
+    input load_event_t                   loader_ring_event,
 
     // LOADED JOB HAND-OVER
     input logic  loader_ctrl_job_valid,
@@ -126,55 +119,6 @@ module htd_llr_loader_checker
   a_pop_when_filled :
   assert property (@(posedge clk) disable iff (!rst_n) place_fifo_pop |-> fifo_place_valid);
 
-  // RING EVENTS
-  a_finish_expected_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    loader_ring_finish_valid |->
-      (place_expected != ring_loader_tail)
-      && (loader_ring_finish.slot == expected_slot)
-      && !ring_loader_slot_done[expected_slot]);
-
-  a_finish_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    loader_ring_finish_valid |->
-      ((loader_ring_finish.status == STATUS_INPUT_ERROR)
-        || (loader_ring_finish.status == STATUS_ABORTED))
-      && (loader_ring_finish.halves == '0)
-      && !loader_ring_finish.crc_pass
-      && (loader_ring_finish.stop == STOP_NONE));
-
-  a_abort_finish_on_aborted_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (loader_ring_finish_valid && (loader_ring_finish.status == STATUS_ABORTED)) |->
-      ring_slot_abort[expected_slot]);
-
-  a_unknown_with_pop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    loader_ring_unknown_packet |-> place_fifo_pop);
-
-  a_reserve_with_abort_finish :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    loader_ring_reserve_valid |->
-      loader_ring_finish_valid
-      && (loader_ring_finish.status == STATUS_ABORTED)
-      && (loader_ring_reserve_tag == ring_loader_slot_tag[expected_slot]));
-
-  a_reserve_or_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(loader_ring_reserve_valid && (loader_ring_free_valid || loader_ring_free_all)));
-
-  a_free_on_dropped_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    loader_ring_free_valid |-> loader_ring_unknown_packet && !loader_ring_free_all);
-
-  a_free_all_on_placed_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    loader_ring_free_all |-> place_fifo_pop && !loader_ring_unknown_packet);
-
-  a_expected_within_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    qptr_t'(ring_loader_tail - place_expected) <= qptr_t'(QUEUE_DEPTH));
-
   // EXPECTED JOB ENTRY
   // The entry in use is the expected slot's, which never changes while the
   // job waits, and its geometry follows the parallelism rule: P is the
@@ -222,35 +166,17 @@ module htd_llr_loader_checker
   a_entry_parallelism_rule :
   assert property (@(posedge clk) disable iff (!rst_n) expected_waiting |-> entry_rule_kept);
 
-  // TAG RESERVATIONS
-  // A job aborted while queued reserves its tag when it finishes. A sop beat
-  // dropped for a tag that matches no waiting job ends the reservation of
-  // that tag, and the first beat placed into the expected job ends every
-  // reservation.
+  // DECISION CYCLE
+  // Every event to the ring leaves a register, so the events of a cycle
+  // belong to the loader's decision of the cycle before.
   logic head_sop;
   tag_t head_tag;
-  logic sop_taken;
-  logic first_beat_placed;
-  logic sop_dropped;
-  logic job_started;
-  logic job_started_q;
   logic [QUEUE_DEPTH-1:0] job_waiting;
   logic tag_waiting;
+  logic head_of_expected_job;
 
   assign head_sop = fifo_head_user[TAG_WIDTH];
   assign head_tag = fifo_head_user[TAG_WIDTH-1:0];
-  assign sop_taken = place_fifo_pop && head_sop;
-  assign first_beat_placed = sop_taken && !loader_ring_unknown_packet;
-  assign sop_dropped = sop_taken && loader_ring_unknown_packet;
-  assign job_started = (place_expected == expected_q) && job_started_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_started_q <= 1'b0;
-    end else begin
-      job_started_q <= job_started || first_beat_placed;
-    end
-  end
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
@@ -264,27 +190,141 @@ module htd_llr_loader_checker
     end
   end
 
+  assign head_of_expected_job = job_waiting[expected_slot] && expected_waiting
+      && (head_tag == ring_loader_slot_tag[expected_slot]);
+
+  slot_t decision_slot_q;
+  tag_t  decision_job_tag_q;
+  logic  decision_done_q;
+  logic  decision_abort_q;
+  logic  decision_pop_q;
+  logic  decision_sop_q;
+  tag_t  decision_head_tag_q;
+  logic  decision_tag_waiting_q;
+  logic  decision_head_of_job_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_slot_q <= '0;
+      decision_job_tag_q <= '0;
+      decision_done_q <= 1'b0;
+      decision_abort_q <= 1'b0;
+      decision_pop_q <= 1'b0;
+      decision_sop_q <= 1'b0;
+      decision_head_tag_q <= '0;
+      decision_tag_waiting_q <= 1'b0;
+      decision_head_of_job_q <= 1'b0;
+    end else begin
+      decision_slot_q <= expected_slot;
+      decision_job_tag_q <= ring_loader_slot_tag[expected_slot];
+      decision_done_q <= ring_loader_slot_done[expected_slot];
+      decision_abort_q <= ring_slot_abort[expected_slot];
+      decision_pop_q <= place_fifo_pop;
+      decision_sop_q <= place_fifo_pop && head_sop;
+      decision_head_tag_q <= head_tag;
+      decision_tag_waiting_q <= tag_waiting;
+      decision_head_of_job_q <= head_of_expected_job;
+    end
+  end
+
+  // RING EVENTS
+  load_event_t ring_event;
+
+  assign ring_event = loader_ring_event;
+
+  a_read_slot_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) loader_ring_read_slot == expected_slot);
+
+  // A finish moves the loader on to the next slot in the decision cycle.
+  a_finish_expected_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_event.finish_valid |->
+      expected_waiting_q && !decision_done_q
+      && (ring_event.finish.slot == decision_slot_q)
+      && (place_expected == qptr_t'(expected_q + 1'b1)));
+
+  a_finish_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_event.finish_valid |->
+      ((ring_event.finish.status == STATUS_INPUT_ERROR)
+        || (ring_event.finish.status == STATUS_ABORTED))
+      && (ring_event.finish.halves == '0)
+      && !ring_event.finish.crc_pass
+      && (ring_event.finish.stop == STOP_NONE));
+
+  a_abort_finish_on_aborted_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ring_event.finish_valid && (ring_event.finish.status == STATUS_ABORTED)) |->
+      decision_abort_q);
+
+  a_unknown_with_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_event.unknown_packet |-> decision_pop_q);
+
+  // The job's tag goes with every finish, for the reservation that the ring
+  // may make when an abort meets an input error.
+  a_reserve_tag_of_finished_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_event.finish_valid |-> (ring_event.reserve_tag == decision_job_tag_q));
+
+  a_reserve_or_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(ring_event.reserve_valid && (ring_event.free_valid || ring_event.free_all)));
+
+  a_free_on_dropped_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_event.free_valid |-> ring_event.unknown_packet && !ring_event.free_all);
+
+  a_expected_within_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qptr_t'(ring_loader_tail - place_expected) <= qptr_t'(QUEUE_DEPTH));
+
+  // TAG RESERVATIONS
+  // A job aborted while queued reserves its tag when it finishes. A sop beat
+  // dropped for a tag that matches no waiting job ends the reservation of
+  // that tag, and the first beat placed into the expected job ends every
+  // reservation. A job that placed a beat, the beat of its own decision cycle
+  // included, is not queued.
+  logic first_beat_placed;
+  logic sop_dropped;
+  logic job_started;
+  logic job_started_q;
+
+  assign first_beat_placed = decision_sop_q && !ring_event.unknown_packet;
+  assign sop_dropped = decision_sop_q && ring_event.unknown_packet;
+  assign job_started = (place_expected == expected_q) && (job_started_q || first_beat_placed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_started_q <= 1'b0;
+    end else begin
+      job_started_q <= job_started;
+    end
+  end
+
+  a_queued_finish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_event.finish_valid |->
+      (ring_event.finish_queued == !(job_started_q || first_beat_placed)));
+
   a_reserve_on_queued_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_ring_reserve_valid == (loader_ring_finish_valid
-      && (loader_ring_finish.status == STATUS_ABORTED) && !job_started && !first_beat_placed));
+    ring_event.reserve_valid == (ring_event.finish_valid
+      && (ring_event.finish.status == STATUS_ABORTED) && ring_event.finish_queued));
 
   a_free_on_dropped_sop :
-  assert property (@(posedge clk) disable iff (!rst_n) loader_ring_free_valid == sop_dropped);
+  assert property (@(posedge clk) disable iff (!rst_n) ring_event.free_valid == sop_dropped);
 
   a_free_tag_of_dropped_sop :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sop_dropped |-> (loader_ring_free_tag == head_tag) && !tag_waiting);
+    sop_dropped |-> (ring_event.free_tag == decision_head_tag_q) && !decision_tag_waiting_q);
 
   a_free_all_on_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) loader_ring_free_all == first_beat_placed);
+  assert property (@(posedge clk) disable iff (!rst_n) ring_event.free_all == first_beat_placed);
 
   a_first_beat_of_expected_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-    first_beat_placed |->
-      expected_waiting && !ring_loader_slot_done[expected_slot]
-      && !ring_slot_abort[expected_slot]
-      && (head_tag == ring_loader_slot_tag[expected_slot]));
+    first_beat_placed |-> decision_head_of_job_q);
 
   // HAND-OVER
   logic take;
@@ -467,7 +507,8 @@ module htd_llr_loader_checker
           side_tail_q[s]  <= tail_beat_q[1];
         end
       end
-      decode_side_known_q <= place_side_decode[ctrl_job_cfg.side] && tail_known_q[ctrl_job_cfg.side];
+      decode_side_known_q <= place_side_decode[ctrl_job_cfg.side]
+          && tail_known_q[ctrl_job_cfg.side];
       decode_side_tail_q <= side_tail_q[ctrl_job_cfg.side];
     end
   end

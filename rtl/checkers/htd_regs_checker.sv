@@ -30,22 +30,13 @@ module htd_regs_checker
     input qptr_t                   ring_loader_tail,
 
     // FINISH EVENTS
-    input logic    loader_ring_finish_valid,
-    input finish_t loader_ring_finish,
+    input load_event_t loader_ring_event,
     input logic    ctrl_ring_finish_valid,
     input finish_t ctrl_ring_finish,
     input logic    output_ring_finish_valid,
     input finish_t output_ring_finish,
     input logic    ctrl_ring_decide_valid,
     input slot_t   ctrl_ring_decide_slot,
-
-    // LOADER EVENTS
-    input logic loader_ring_reserve_valid,
-    input tag_t loader_ring_reserve_tag,
-    input logic loader_ring_free_valid,
-    input tag_t loader_ring_free_tag,
-    input logic loader_ring_free_all,
-    input logic loader_ring_unknown_packet,
 
     // STATISTICS
     input logic siso_regs_busy,
@@ -137,6 +128,13 @@ module htd_regs_checker
       slot_live[i] = ({1'b0, slot_t'(slot_t'(i) - head_slot)} < ring_used);
     end
   end
+
+  // LOADER EVENT
+  logic loader_finish_valid;
+  finish_t loader_finish;
+
+  assign loader_finish_valid = loader_ring_event.finish_valid;
+  assign loader_finish = loader_ring_event.finish;
 
   // ACCESS DECODE
   logic   apb_transfer;
@@ -311,11 +309,68 @@ module htd_regs_checker
   a_ring_level_as_pushed :
   assert property (@(posedge clk) disable iff (!rst_n) COUNT_WIDTH'(ring_used) == expected_slots_q);
 
+  // COMPLETION STATUS
+  // A job completes with the status of its finish, except that an input error
+  // applied to a slot that an abort has marked completes ABORTED.
+  job_status_e [QUEUE_DEPTH-1:0] job_status_q;
+  job_status_e loader_status;
+  logic loader_aborted;
+
+  assign loader_status = ((loader_finish.status == STATUS_INPUT_ERROR)
+      && ring_slot_abort[loader_finish.slot]) ? STATUS_ABORTED : loader_finish.status;
+  assign loader_aborted = loader_finish_valid && (loader_status == STATUS_ABORTED);
+
+  // TAG RESERVATIONS
+  // A job that completes ABORTED from the loader before it placed a beat
+  // reserves its own tag. The drop of a sop beat that matches no waiting job
+  // ends the reservation of its tag, and the first beat placed into the
+  // expected job ends every reservation. A reservation outlives the end of
+  // its own tag in one cycle.
+  logic [NUM_TAGS-1:0] reserved_tags_q;
+  tag_t loader_job_tag;
+  logic reservation_start;
+
+  assign loader_job_tag = slot_desc_q[loader_finish.slot].tag;
+  assign reservation_start = loader_aborted && loader_ring_event.finish_queued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_tags_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        if (reservation_start && (loader_job_tag == tag_t'(t))) begin
+          reserved_tags_q[t] <= 1'b1;
+        end else if (loader_ring_event.free_all
+            || (loader_ring_event.free_valid && (loader_ring_event.free_tag == tag_t'(t)))) begin
+          reserved_tags_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_reservations_as_events :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_q == reserved_tags_q);
+
+  // The loader reports a reservation only with the finish of a queued job
+  // that it aborts, the end of one reservation only with an unknown packet,
+  // and never a reservation and the end of every reservation together.
+  a_reserve_with_queued_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ring_event.reserve_valid |->
+      loader_finish_valid && (loader_finish.status == STATUS_ABORTED)
+      && loader_ring_event.finish_queued);
+
+  a_free_with_unknown_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ring_event.free_valid |-> loader_ring_event.unknown_packet);
+
+  a_free_all_without_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ring_event.free_all |-> !(loader_finish_valid && loader_ring_event.finish_queued));
+
   // PUSH VALIDATION AND RETIRE
   // A pushed job is rejected, and so finished at once, when its descriptor
-  // breaks a rule or its tag is reserved as the push starts. The reservation
-  // is set by the loader and outlives a free of the same tag in one cycle.
-  logic [NUM_TAGS-1:0] reserved_tags_q;
+  // breaks a rule or its tag is reserved as the push starts.
   logic [QUEUE_DEPTH-1:0] job_finished_q;
   logic [QUEUE_DEPTH-1:0] job_finished;
   logic push_accepted_q;
@@ -333,19 +388,10 @@ module htd_regs_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved_tags_q <= '0;
       push_accepted_q <= 1'b0;
       push_slot_q <= '0;
       push_tag_reserved_q <= 1'b0;
     end else begin
-      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-        if (loader_ring_reserve_valid && (loader_ring_reserve_tag == tag_t'(t))) begin
-          reserved_tags_q[t] <= 1'b1;
-        end else if (loader_ring_free_all
-            || (loader_ring_free_valid && (loader_ring_free_tag == tag_t'(t)))) begin
-          reserved_tags_q[t] <= 1'b0;
-        end
-      end
       push_accepted_q <= push_accepted;
       if (push_accepted) begin
         push_slot_q <= tail_slot;
@@ -353,10 +399,6 @@ module htd_regs_checker
       end
     end
   end
-
-  // The ring holds exactly the reservations that the loader's events leave.
-  a_reservations_as_events :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved_q == reserved_tags_q);
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
@@ -367,15 +409,23 @@ module htd_regs_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_finished_q <= '0;
+      job_status_q   <= '0;
     end else begin
       for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
         if (retire_fire && (head_slot == slot_t'(i))) begin
           job_finished_q[i] <= 1'b0;
-        end else if ((loader_ring_finish_valid && (loader_ring_finish.slot == slot_t'(i)))
-            || (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i)))
-            || (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i)))
-            || (push_rejected && (push_slot_q == slot_t'(i)))) begin
+        end else if (loader_finish_valid && (loader_finish.slot == slot_t'(i))) begin
           job_finished_q[i] <= 1'b1;
+          job_status_q[i]   <= loader_status;
+        end else if (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i))) begin
+          job_finished_q[i] <= 1'b1;
+          job_status_q[i]   <= ctrl_ring_finish.status;
+        end else if (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i))) begin
+          job_finished_q[i] <= 1'b1;
+          job_status_q[i]   <= output_ring_finish.status;
+        end else if (push_rejected && (push_slot_q == slot_t'(i))) begin
+          job_finished_q[i] <= 1'b1;
+          job_status_q[i]   <= STATUS_REJECTED;
         end
       end
     end
@@ -395,8 +445,8 @@ module htd_regs_checker
   // FINISH AND DECIDE TARGETS
   a_loader_finish_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_ring_finish_valid |->
-      slot_live[loader_ring_finish.slot] && !ring_loader_slot_done[loader_ring_finish.slot]);
+    loader_finish_valid |->
+      slot_live[loader_finish.slot] && !ring_loader_slot_done[loader_finish.slot]);
 
   a_ctrl_finish_live :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -410,13 +460,13 @@ module htd_regs_checker
 
   a_loader_ctrl_finish_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (loader_ring_finish_valid && ctrl_ring_finish_valid) |->
-      (loader_ring_finish.slot != ctrl_ring_finish.slot));
+    (loader_finish_valid && ctrl_ring_finish_valid) |->
+      (loader_finish.slot != ctrl_ring_finish.slot));
 
   a_loader_output_finish_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (loader_ring_finish_valid && output_ring_finish_valid) |->
-      (loader_ring_finish.slot != output_ring_finish.slot));
+    (loader_finish_valid && output_ring_finish_valid) |->
+      (loader_finish.slot != output_ring_finish.slot));
 
   a_ctrl_output_finish_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -436,10 +486,17 @@ module htd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_ring_decide_valid |-> !ring_slot_abort[ctrl_ring_decide_slot]);
 
+  // An input error may meet an abort written in the cycle in which the loader
+  // decided it, and the job then completes ABORTED.
   a_loader_finish_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_ring_finish_valid && ring_slot_abort[loader_ring_finish.slot] |->
-      (loader_ring_finish.status == STATUS_ABORTED));
+    loader_finish_valid && ring_slot_abort[loader_finish.slot] |->
+      (loader_finish.status == STATUS_ABORTED) || (loader_finish.status == STATUS_INPUT_ERROR));
+
+  a_retire_status_as_finished :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_fire |-> (comp_push_data.status == ((push_rejected && (push_slot_q == head_slot)) ?
+      STATUS_REJECTED : job_status_q[head_slot])));
 
   a_ctrl_finish_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -469,7 +526,7 @@ module htd_regs_checker
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      slot_finishing[i] = (loader_ring_finish_valid && (loader_ring_finish.slot == slot_t'(i)))
+      slot_finishing[i] = (loader_finish_valid && (loader_finish.slot == slot_t'(i)))
           || (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i)))
           || (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i)));
       slot_open[i] = slot_live[i] && !ring_loader_slot_done[i] && !slot_finishing[i]
@@ -509,7 +566,8 @@ module htd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) abort_newly_set == abort_target_onehot_q);
 
   a_abort_no_match_without_open_job :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_write |-> (abort_match == abort_found));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_write |-> (abort_match == abort_found));
 
   a_retire_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -628,11 +686,10 @@ module htd_regs_checker
   // verilator lint_off UNUSEDSIGNAL
   // Ports kept for a uniform checker interface.
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot, pushed_desc, loader_ring_finish, ctrl_ring_finish,
-                           output_ring_finish, read_status, push_word, loader_ring_unknown_packet,
-                           siso_regs_busy,
-                           ctrl_regs_half_done, push_fire, comp_push_valid, comp_push_ready,
-                           comp_pop_valid, comp_pop_ready, comp_pop_data};
+  assign unused_inputs = ^{apb_pprot, pushed_desc, loader_ring_event, loader_finish,
+                           ctrl_ring_finish, output_ring_finish, read_status, push_word,
+                           siso_regs_busy, ctrl_regs_half_done, push_fire, comp_push_valid,
+                           comp_push_ready, comp_pop_valid, comp_pop_ready, comp_pop_data};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -24,14 +24,13 @@ module htd_regs_queue_props
     input qptr_t                   ring_loader_tail,
 
     // FINISH EVENTS
-    input logic    loader_ring_finish_valid,
-    input finish_t loader_ring_finish,
-    input logic    ctrl_ring_finish_valid,
-    input finish_t ctrl_ring_finish,
-    input logic    output_ring_finish_valid,
-    input finish_t output_ring_finish,
-    input logic    ctrl_ring_decide_valid,
-    input slot_t   ctrl_ring_decide_slot,
+    input load_event_t loader_ring_event,
+    input logic        ctrl_ring_finish_valid,
+    input finish_t     ctrl_ring_finish,
+    input logic        output_ring_finish_valid,
+    input finish_t     output_ring_finish,
+    input logic        ctrl_ring_decide_valid,
+    input slot_t       ctrl_ring_decide_slot,
 
     // INTERNAL
     input logic                          push_fire,
@@ -115,22 +114,54 @@ module htd_regs_queue_props
     end
   end
 
+  // LOADER EVENT
+  // The loader's event leaves a register. It finishes a job that was open in
+  // the cycle before: live, not done and not finishing in that cycle, from
+  // the loader's own register or another unit. The register is zero in the
+  // cycle after reset.
+  logic loader_finish_valid;
+  finish_t loader_finish;
+  logic [QUEUE_DEPTH-1:0] slot_open;
+  logic [QUEUE_DEPTH-1:0] slot_open_q;
+
+  assign loader_finish_valid = loader_ring_event.finish_valid;
+  assign loader_finish = loader_ring_event.finish;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      slot_open[i] = slot_live[i] && !ring_loader_slot_done[i]
+          && !(loader_finish_valid && (loader_finish.slot == slot_t'(i)))
+          && !(ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i)))
+          && !(output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_open_q <= '0;
+    end else begin
+      slot_open_q <= slot_open;
+    end
+  end
+
+  always_comb begin
+    assume (!loader_finish_valid || slot_open_q[loader_finish.slot]);
+  end
+
   // FINISH AND DECIDE TARGETS
   always_comb begin
-    if (loader_ring_finish_valid) begin
-      assume (slot_live[loader_ring_finish.slot] && !ring_loader_slot_done[loader_ring_finish.slot]);
-    end
     if (ctrl_ring_finish_valid) begin
       assume (slot_live[ctrl_ring_finish.slot] && !ring_loader_slot_done[ctrl_ring_finish.slot]);
     end
     if (output_ring_finish_valid) begin
-      assume (slot_live[output_ring_finish.slot] && !ring_loader_slot_done[output_ring_finish.slot]);
+      assume (slot_live[output_ring_finish.slot]
+        && !ring_loader_slot_done[output_ring_finish.slot]);
     end
-    if (loader_ring_finish_valid && ctrl_ring_finish_valid) begin
-      assume (loader_ring_finish.slot != ctrl_ring_finish.slot);
+    if (loader_finish_valid && ctrl_ring_finish_valid) begin
+      assume (loader_finish.slot != ctrl_ring_finish.slot);
     end
-    if (loader_ring_finish_valid && output_ring_finish_valid) begin
-      assume (loader_ring_finish.slot != output_ring_finish.slot);
+    if (loader_finish_valid && output_ring_finish_valid) begin
+      assume (loader_finish.slot != output_ring_finish.slot);
     end
     if (ctrl_ring_finish_valid && output_ring_finish_valid) begin
       assume (ctrl_ring_finish.slot != output_ring_finish.slot);
@@ -210,6 +241,11 @@ module htd_regs_queue_props
       assert (comp_count <= COUNT_WIDTH'(QUEUE_DEPTH));
       assert (!retire_fire || (ring_used != '0));
       assert (!push_fire || (ring_used != qptr_t'(QUEUE_DEPTH)));
+
+      // The registered finish still finds its job live and not done
+      if (loader_finish_valid) begin
+        assert (slot_live[loader_finish.slot] && !ring_loader_slot_done[loader_finish.slot]);
+      end
 
       // Kept in the ring at its place
       if (track_q == TRACK_RING) begin

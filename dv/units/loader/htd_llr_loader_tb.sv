@@ -37,6 +37,7 @@ module htd_llr_loader_tb
     output half_count_t                   finish_halves,
     output logic                          finish_crc_pass,
     output logic        [            1:0] finish_stop,
+    output logic                          finish_queued,
     output logic                          reserve_valid,
     output tag_t                          reserve_tag,
     output logic                          free_valid,
@@ -67,7 +68,7 @@ module htd_llr_loader_tb
 );
 
   tag_t [QUEUE_DEPTH-1:0] ring_loader_slot_tag;
-  finish_t loader_ring_finish;
+  load_event_t loader_ring_event;
   job_cfg_t ctrl_job_cfg;
   half_cfg_t ctrl_half_cfg;
   agu_issue_t agu_issue;
@@ -139,48 +140,49 @@ module htd_llr_loader_tb
   );
 
   htd_llr_loader u_dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n_sync),
-      .reset_loader_in_service   (in_service),
-      .llr_tvalid                (llr_tvalid),
-      .llr_tready                (llr_tready),
-      .llr_tdata                 (llr_tdata),
-      .llr_tuser                 (llr_tuser),
-      .llr_tlast                 (llr_tlast),
-      .ring_loader_slot_tag      (ring_loader_slot_tag),
-      .ring_loader_slot_done     (slot_done),
-      .ring_slot_abort           (slot_abort),
-      .ring_loader_tail          (q_tail),
-      .loader_ring_read_slot     (loader_ring_read_slot),
-      .ring_loader_cur           (ring_loader_cur),
-      .ring_loader_next          (ring_loader_next),
-      .loader_ring_finish_valid  (finish_valid),
-      .loader_ring_finish        (loader_ring_finish),
-      .loader_ring_reserve_valid (reserve_valid),
-      .loader_ring_reserve_tag   (reserve_tag),
-      .loader_ring_free_valid    (free_valid),
-      .loader_ring_free_tag      (free_tag),
-      .loader_ring_free_all      (free_all),
-      .loader_ring_unknown_packet(unknown_packet),
-      .loader_ctrl_job_valid     (job_valid),
-      .loader_ctrl_job_slot      (job_slot),
-      .loader_ctrl_job_side      (job_side),
-      .ctrl_loader_job_ready     (job_ready),
-      .ctrl_loader_release_valid (release_valid),
-      .ctrl_loader_release_side  (release_side),
-      .ctrl_job_cfg              (ctrl_job_cfg),
-      .ctrl_half_cfg             (ctrl_half_cfg),
-      .ctrl_dp_flush             (dp_flush),
-      .agu_issue                 (agu_issue),
-      .loader_siso_chan          (loader_siso_chan),
-      .loader_siso_tail          (loader_siso_tail)
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .reset_loader_in_service  (in_service),
+      .llr_tvalid               (llr_tvalid),
+      .llr_tready               (llr_tready),
+      .llr_tdata                (llr_tdata),
+      .llr_tuser                (llr_tuser),
+      .llr_tlast                (llr_tlast),
+      .ring_loader_slot_tag     (ring_loader_slot_tag),
+      .ring_loader_slot_done    (slot_done),
+      .ring_slot_abort          (slot_abort),
+      .ring_loader_tail         (q_tail),
+      .loader_ring_read_slot    (loader_ring_read_slot),
+      .ring_loader_cur          (ring_loader_cur),
+      .ring_loader_next         (ring_loader_next),
+      .loader_ring_event        (loader_ring_event),
+      .loader_ctrl_job_valid    (job_valid),
+      .loader_ctrl_job_slot     (job_slot),
+      .loader_ctrl_job_side     (job_side),
+      .ctrl_loader_job_ready    (job_ready),
+      .ctrl_loader_release_valid(release_valid),
+      .ctrl_loader_release_side (release_side),
+      .ctrl_job_cfg             (ctrl_job_cfg),
+      .ctrl_half_cfg            (ctrl_half_cfg),
+      .ctrl_dp_flush            (dp_flush),
+      .agu_issue                (agu_issue),
+      .loader_siso_chan         (loader_siso_chan),
+      .loader_siso_tail         (loader_siso_tail)
   );
 
-  assign finish_slot = loader_ring_finish.slot;
-  assign finish_status = loader_ring_finish.status;
-  assign finish_halves = loader_ring_finish.halves;
-  assign finish_crc_pass = loader_ring_finish.crc_pass;
-  assign finish_stop = loader_ring_finish.stop;
+  assign finish_valid = loader_ring_event.finish_valid;
+  assign finish_slot = loader_ring_event.finish.slot;
+  assign finish_status = loader_ring_event.finish.status;
+  assign finish_halves = loader_ring_event.finish.halves;
+  assign finish_crc_pass = loader_ring_event.finish.crc_pass;
+  assign finish_stop = loader_ring_event.finish.stop;
+  assign finish_queued = loader_ring_event.finish_queued;
+  assign reserve_valid = loader_ring_event.reserve_valid;
+  assign reserve_tag = loader_ring_event.reserve_tag;
+  assign free_valid = loader_ring_event.free_valid;
+  assign free_tag = loader_ring_event.free_tag;
+  assign free_all = loader_ring_event.free_all;
+  assign unknown_packet = loader_ring_event.unknown_packet;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_SISO; p++) begin

@@ -302,7 +302,16 @@ class Bench {
   std::vector<Half> halves_ = {{true, false}, {false, true}, {false, false}};
 
   // OBSERVED EVENTS
-  std::vector<std::pair<int, int>> finishes_;  // slot, status
+  // The ring applies each loader event in the cycle in which it is seen, and
+  // completes an input error ABORTED when an abort has marked the slot.
+  struct LoaderFinish {
+    int slot;
+    int status;
+    bool queued;
+    uint64_t cycle;
+  };
+  std::vector<LoaderFinish> loader_finishes_;  // as the loader reports them
+  std::vector<std::pair<int, int>> finishes_;  // slot, status as the ring completes the job
   std::vector<int> reserves_;
   std::vector<int> frees_;
   int free_alls_ = 0;
@@ -313,6 +322,7 @@ class Bench {
   std::vector<std::function<bool()>> triggers_;  // removed once they return true
 
   uint64_t cycle() const { return cycle_; }
+  bool Reserved(int tag) const { return reserved_[static_cast<size_t>(tag)]; }
   bool StreamIdle() const { return stream_.empty() && !stream_valid_; }
   bool ReaderIdle() const { return taken_.empty() && !active_ && checks_.empty(); }
 
@@ -504,15 +514,27 @@ class Bench {
     }
 
     // Ring events
+    bool reserve = top_->reserve_valid;
     if (top_->finish_valid) {
       int slot = top_->finish_slot;
-      finishes_.push_back({slot, top_->finish_status});
+      int status = top_->finish_status;
+      bool queued = top_->finish_queued;
+      loader_finishes_.push_back({slot, status, queued, cycle_});
+      if (status == kInputError && ring_abort_[slot]) {
+        status = kAborted;
+        reserve = reserve || queued;
+      }
+      finishes_.push_back({slot, status});
       if (top_->finish_halves != 0 || top_->finish_crc_pass || top_->finish_stop != 0) {
         Fail("finish of slot %d with nonzero halves, CRC or stop", slot);
       }
+      if (ring_job_[slot] != nullptr && top_->reserve_tag != ring_job_[slot]->tag) {
+        Fail("finish of slot %d carries tag 0x%02x, job tag 0x%02x", slot, top_->reserve_tag,
+             ring_job_[slot]->tag);
+      }
       finished_now_.push_back(slot);
     }
-    if (top_->reserve_valid) reserves_.push_back(top_->reserve_tag);
+    if (reserve) reserves_.push_back(top_->reserve_tag);
     if (top_->free_valid) frees_.push_back(top_->free_tag);
     if (top_->free_all) ++free_alls_;
     if (top_->unknown_packet) ++unknowns_;
@@ -521,7 +543,7 @@ class Bench {
     // a free of the same tag in one cycle.
     if (top_->free_all) reserved_.reset();
     if (top_->free_valid) reserved_.reset(top_->free_tag);
-    if (top_->reserve_valid) reserved_.set(top_->reserve_tag);
+    if (reserve) reserved_.set(top_->reserve_tag);
 
     // Hand-over
     if (top_->job_valid && top_->job_ready) {
@@ -1059,6 +1081,74 @@ void AbortAfterLoaded(Bench& bench) {
   ExpectEvents(bench, {}, {a}, {}, 0, {}, 1);
 }
 
+// An abort written around the cycle D in which the loader fails a job. With
+// its access cycle before D the loader sees it and finishes the job ABORTED.
+// In D the loader reports the input error, the ring completes the job ABORTED
+// and, for a job that placed no beat, reserves its tag. After D the input
+// error has completed the job and the abort finds nothing. The loader goes on
+// in the same way in every case, and the failed job's event leaves in D + 1.
+enum class Failure { kPassedOver, kSopCut, kOneBeat };
+
+void AbortMeetsInputError(Bench& bench, Failure failure, int offset) {
+  Job* a = bench.NewJob(0x35, 40);
+  Job* b = bench.NewJob(0x36, bench.RandomK());
+  bench.Push(a);
+  bench.Push(b);
+  size_t decision_beat = 0;
+  if (failure == Failure::kSopCut) {
+    std::vector<Beat> beats = bench.Packet(a);
+    beats.resize(3);
+    bench.Send(beats);
+    decision_beat = beats.size();
+  } else if (failure == Failure::kOneBeat) {
+    std::vector<Beat> beats = bench.Packet(a);
+    beats.resize(1);
+    beats.back().last = true;
+    bench.Send(beats);
+  }
+  bench.Send(bench.Packet(b));
+
+  // The deciding beat reaches the head of the empty buffer in the cycle after
+  // it is taken, and is decided there.
+  Trigger(
+      bench,
+      [&bench, decision_beat, offset] {
+        return bench.accepted_ > decision_beat &&
+               bench.cycle() == bench.accept_cycles_[decision_beat] + 2 + offset;
+      },
+      [&bench, a] { bench.Abort(a); });
+  bench.Drain();
+
+  bool seen = offset < 0;
+  bool queued = failure == Failure::kPassedOver || (seen && failure == Failure::kOneBeat);
+  int status = offset <= 0 ? kAborted : kInputError;
+  std::vector<int> reserves;
+  if (offset <= 0 && queued) reserves.push_back(a->tag);
+  std::vector<int> frees;
+  int unknowns = 0;
+  if (seen && failure == Failure::kOneBeat) {
+    frees.push_back(a->tag);
+    unknowns = 1;
+  }
+  int free_alls = (failure == Failure::kPassedOver || queued) ? 1 : 2;
+  ExpectEvents(bench, {{a, status}}, {b}, reserves, unknowns, frees, free_alls);
+
+  if (bench.loader_finishes_.size() != 1) return;
+  const Bench::LoaderFinish& finish = bench.loader_finishes_[0];
+  uint64_t decision = bench.accept_cycles_[decision_beat] + 1;
+  if (finish.cycle != decision + 1) {
+    bench.Fail("input error decided in cycle %llu reported in cycle %llu",
+               static_cast<unsigned long long>(decision),
+               static_cast<unsigned long long>(finish.cycle));
+  }
+  int reported = seen ? kAborted : kInputError;
+  if (finish.status != reported || finish.queued != queued) {
+    bench.Fail("loader reported status %d with queued %d, expected %d with %d", finish.status,
+               finish.queued, reported, queued);
+  }
+  bench.Expect(!bench.Reserved(a->tag), "tag still reserved after the later job's packet");
+}
+
 void ResetMidPacket(Bench& bench) {
   Job* a = bench.NewJob(0xb1, 1008);
   bench.Push(a);
@@ -1067,6 +1157,7 @@ void ResetMidPacket(Bench& bench) {
   bench.Reset(3);
   size_t remaining = bench.Pending();
   bench.finishes_.clear();
+  bench.loader_finishes_.clear();
   bench.handovers_.clear();
   bench.reserves_.clear();
   bench.unknowns_ = 0;
@@ -1173,6 +1264,15 @@ int main(int argc, char** argv) {
       {"abort_loading_tail_1", [](Bench& b) { AbortLoadingTail(b, -1); }},
       {"abort_loading_tail_0", [](Bench& b) { AbortLoadingTail(b, 0); }},
       {"abort_after_loaded", AbortAfterLoaded},
+      {"abort_before_pass_over", [](Bench& b) { AbortMeetsInputError(b, Failure::kPassedOver, -1); }},
+      {"abort_at_pass_over", [](Bench& b) { AbortMeetsInputError(b, Failure::kPassedOver, 0); }},
+      {"abort_after_pass_over", [](Bench& b) { AbortMeetsInputError(b, Failure::kPassedOver, 1); }},
+      {"abort_before_sop_cut", [](Bench& b) { AbortMeetsInputError(b, Failure::kSopCut, -1); }},
+      {"abort_at_sop_cut", [](Bench& b) { AbortMeetsInputError(b, Failure::kSopCut, 0); }},
+      {"abort_after_sop_cut", [](Bench& b) { AbortMeetsInputError(b, Failure::kSopCut, 1); }},
+      {"abort_before_one_beat", [](Bench& b) { AbortMeetsInputError(b, Failure::kOneBeat, -1); }},
+      {"abort_at_one_beat", [](Bench& b) { AbortMeetsInputError(b, Failure::kOneBeat, 0); }},
+      {"abort_after_one_beat", [](Bench& b) { AbortMeetsInputError(b, Failure::kOneBeat, 1); }},
       {"reset_mid_packet", ResetMidPacket},
       {"first_cycle_after_reset", FirstCycleAfterReset},
       {"random_errors", RandomErrors},

@@ -253,14 +253,24 @@ void RegsModel::step(const CycleIn &in) {
     if (!matched) sticky_set |= STICKY_ABORT_NO_MATCH;
   }
 
-  // Finish events and decisions
-  for (const FinishIn &f : in.finish) {
+  // Finish events and decisions. An input error from the loader that meets an abort of its
+  // decision cycle completes the job ABORTED, and a job that placed no beat reserves its tag.
+  bool abort_reserve = false;
+  unsigned abort_reserve_tag = 0;
+  for (unsigned source = 0; source < 3; ++source) {
+    const FinishIn &f = in.finish[source];
     if (!f.valid) continue;
     int j = find_slot(f.slot);
     if (j < 0) continue;
     Job &job = ring_[size_t(j)];
+    unsigned status = f.status;
+    if (source == 0 && status == ST_INPUT_ERROR && job.abort) {
+      status = ST_ABORTED;
+      abort_reserve = in.loader_queued;
+      abort_reserve_tag = job.desc.tag;
+    }
     job.done = true;
-    job.status = f.status;
+    job.status = status;
     job.halves = f.halves;
     job.crc_pass = f.crc_pass;
     job.stop = f.stop;
@@ -309,6 +319,7 @@ void RegsModel::step(const CycleIn &in) {
   if (in.free_all) reserved_.reset();
   if (in.free_valid) reserved_.reset(in.free_tag & 0xFF);
   if (in.reserve_valid) reserved_.set(in.reserve_tag & 0xFF);
+  if (abort_reserve) reserved_.set(abort_reserve_tag);
 
   // Register writes
   if (write) {

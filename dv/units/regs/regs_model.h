@@ -57,7 +57,8 @@ struct FinishIn {
 
 struct CycleIn {
   ApbIn apb;
-  FinishIn finish[3];  // loader, ctrl, output
+  FinishIn finish[3];     // loader, ctrl, output
+  bool loader_queued = false;  // the loader's job had placed no beat
   bool decide_valid = false;
   unsigned decide_slot = 0;
   bool reserve_valid = false;

@@ -64,6 +64,22 @@ uint16_t pack_finish(const FinishIn &f) {
                   (f.crc_pass ? 1u : 0u) << 2 | (f.stop & 3));
 }
 
+// Loader event {finish_valid, finish, finish_queued, reserve_valid, reserve_tag, free_valid,
+// free_tag, free_all, unknown_packet}
+uint64_t pack_loader_event(const CycleIn &in) {
+  const FinishIn &f = in.finish[SRC_LOADER];
+  uint64_t word = uint64_t(f.valid ? 1 : 0);
+  word = (word << 14) | pack_finish(f);
+  word = (word << 1) | uint64_t(in.loader_queued ? 1 : 0);
+  word = (word << 1) | uint64_t(in.reserve_valid ? 1 : 0);
+  word = (word << 8) | (in.reserve_tag & 0xFFu);
+  word = (word << 1) | uint64_t(in.free_valid ? 1 : 0);
+  word = (word << 8) | (in.free_tag & 0xFFu);
+  word = (word << 1) | uint64_t(in.free_all ? 1 : 0);
+  word = (word << 1) | uint64_t(in.unknown_packet ? 1 : 0);
+  return word;
+}
+
 // Field widths of the build, from the specification's limits
 unsigned step_width() {
   unsigned width = 0;
@@ -128,7 +144,6 @@ Completion unpack_completion(uint32_t word) {
 struct EnvRates {
   double finish = 0.0;
   double decide = 0.0;
-  double reserve = 0.0;
   double clear = 0.0;
   double free = 0.0;
   double unknown = 0.0;
@@ -296,6 +311,7 @@ class Bench {
     f.stop = stop;
   }
   EnvRates &env() { return env_; }
+  bool irq() const { return dut_->irq; }
   RegsModel &model() { return model_; }
   std::mt19937 &rng() { return rng_; }
   unsigned random(unsigned bound) { return unsigned(rng_() % bound); }
@@ -313,8 +329,17 @@ class Bench {
     return out;
   }
 
-  // Slot of the n-th oldest job in the ring.
+  // Slot of the n-th oldest job in the ring, and the tag pushed into a slot.
   unsigned slot_at(unsigned index) const { return model_.slot_of(index); }
+  unsigned tag_of(unsigned slot) const { return model_.entry(slot).desc.tag; }
+
+  // A loader finish in the next cycle, with the job's tag as the loader sends it.
+  void loader_finish_next(unsigned slot, unsigned status, bool queued) {
+    finish_next(SRC_LOADER, slot, status);
+    pending_.loader_queued = queued;
+    pending_.reserve_valid = status == ST_ABORTED && queued;
+    pending_.reserve_tag = tag_of(slot);
+  }
 
   // READ PORTS
   // The slots the loader names from the next cycle on, random when negative.
@@ -337,20 +362,13 @@ class Bench {
     dut_->apb_pwdata = in.apb.pwdata;
     dut_->apb_pstrb = in.apb.pstrb;
     dut_->apb_pprot = in.apb.psel ? 2 : 0;
-    dut_->loader_ring_finish_valid = in.finish[SRC_LOADER].valid;
-    dut_->loader_ring_finish = pack_finish(in.finish[SRC_LOADER]);
+    dut_->loader_ring_event = pack_loader_event(in);
     dut_->ctrl_ring_finish_valid = in.finish[SRC_CTRL].valid;
     dut_->ctrl_ring_finish = pack_finish(in.finish[SRC_CTRL]);
     dut_->output_ring_finish_valid = in.finish[SRC_OUTPUT].valid;
     dut_->output_ring_finish = pack_finish(in.finish[SRC_OUTPUT]);
     dut_->ctrl_ring_decide_valid = in.decide_valid;
     dut_->ctrl_ring_decide_slot = in.decide_slot;
-    dut_->loader_ring_reserve_valid = in.reserve_valid;
-    dut_->loader_ring_reserve_tag = in.reserve_tag;
-    dut_->loader_ring_free_valid = in.free_valid;
-    dut_->loader_ring_free_tag = in.free_tag;
-    dut_->loader_ring_free_all = in.free_all;
-    dut_->loader_ring_unknown_packet = in.unknown_packet;
     dut_->siso_regs_busy = in.siso_busy;
     dut_->ctrl_regs_half_done = in.half_done;
     dut_->loader_ring_read_slot = in.read_slot & 15u;
@@ -414,7 +432,10 @@ class Bench {
   }
 
   // Random finish, decision and loader events, only at legal targets. As in the engine, a job
-  // marked aborted is never decided and finishes ABORTED.
+  // marked aborted is never decided and finishes ABORTED, except that the loader may still
+  // report an input error that the ring turns into ABORTED. The loader reserves a tag only with
+  // a job it finishes ABORTED before the job placed a beat, and ends one reservation only with
+  // an unknown packet.
   void random_environment(CycleIn &in) {
     const auto &ring = model_.ring();
     const uint16_t aborted = model_.abort_mask();
@@ -428,30 +449,40 @@ class Bench {
       if (!taken) open_slots.push_back(slot);
       if (!ring[j].decided && !ring[j].abort) undecided.push_back(slot);
     }
-    for (FinishIn &f : in.finish) {
+    for (unsigned source = 0; source < 3; ++source) {
+      FinishIn &f = in.finish[source];
       if (f.valid || open_slots.empty() || !chance(env_.finish)) continue;
       unsigned pick = random(unsigned(open_slots.size()));
       f.valid = true;
       f.slot = open_slots[pick];
-      f.status = ((aborted >> f.slot) & 1) ? unsigned(ST_ABORTED) : random(4);
-      f.halves = random(17);
-      f.crc_pass = chance(0.5);
-      f.stop = random(4);
+      bool slot_aborted = ((aborted >> f.slot) & 1) != 0;
+      if (source == SRC_LOADER) {
+        f.status = (slot_aborted && chance(0.5)) ? unsigned(ST_ABORTED) : unsigned(ST_INPUT_ERROR);
+        f.halves = 0;
+        f.crc_pass = false;
+        f.stop = 0;
+        in.loader_queued = chance(0.5);
+        in.reserve_valid = f.status == ST_ABORTED && in.loader_queued;
+        in.reserve_tag = tag_of(f.slot);
+      } else {
+        f.status = slot_aborted ? unsigned(ST_ABORTED) : random(4);
+        f.halves = random(17);
+        f.crc_pass = chance(0.5);
+        f.stop = random(4);
+      }
       open_slots.erase(open_slots.begin() + pick);
     }
     if (!in.decide_valid && !undecided.empty() && chance(env_.decide)) {
       in.decide_valid = true;
       in.decide_slot = undecided[random(unsigned(undecided.size()))];
     }
-    if (!in.reserve_valid && chance(env_.reserve)) {
-      in.reserve_valid = true;
-      in.reserve_tag = random(16);
-    }
     if (!in.free_valid && chance(env_.free)) {
       in.free_valid = true;
       in.free_tag = random(16);
+      in.unknown_packet = true;
     }
-    in.free_all = in.free_all || chance(env_.clear);
+    bool queued_finish = in.finish[SRC_LOADER].valid && in.loader_queued;
+    in.free_all = in.free_all || (!queued_finish && chance(env_.clear));
     in.unknown_packet = in.unknown_packet || chance(env_.unknown);
     in.siso_busy = in.siso_busy || chance(env_.busy);
     in.half_done = in.half_done || chance(env_.half);
@@ -960,27 +991,50 @@ void test_abort(Bench &b) {
   b.expect_eq(b.model().abort_mask(), 1u << b.slot_at(0), "reused slot can be aborted");
 }
 
+// Pushes a job with the tag and aborts it while it is queued. Returns its slot, or -1 when the
+// push is rejected because the tag is reserved already.
+int push_aborted(Bench &b, unsigned tag) {
+  b.push_tag(tag);
+  const unsigned index = unsigned(b.model().ring().size() - 1);
+  if (b.model().ring()[index].done) return -1;
+  const unsigned slot = b.slot_at(index);
+  b.write(OFF_ABORT, tag);
+  return int(slot);
+}
+
+// Reserves a tag as the loader does: a queued job with the tag is aborted, and the loader
+// finishes it ABORTED before it placed a beat. The completions are read at once.
+void reserve(Bench &b, unsigned tag) {
+  int slot = push_aborted(b, tag);
+  if (slot >= 0) b.loader_finish_next(unsigned(slot), ST_ABORTED, true);
+  b.idle(3);
+  b.drain();
+}
+
+// The loader drops a sop beat whose tag matches no waiting job, which ends that tag's
+// reservation.
+void drop_unknown_next(Bench &b, unsigned tag) {
+  b.next().free_valid = true;
+  b.next().free_tag = tag;
+  b.next().unknown_packet = true;
+}
+
 void test_reserved_tags(Bench &b) {
   unsigned f1, f2;
   legal_params(1024, f1, f2);
   b.write(OFF_DESC_K, 1024);
   b.write(OFF_DESC_F, (f2 << 16) | f1);
-  b.next().reserve_valid = true;
-  b.next().reserve_tag = 0x5A;
-  b.idle(1);
-  b.next().reserve_valid = true;
-  b.next().reserve_tag = 0xFF;
-  b.idle(1);
+  reserve(b, 0x5A);
+  reserve(b, 0xFF);
   b.push_tag(0x5A);
   b.push_tag(0x5B);
   b.push_tag(0xFF);
   expect_rejections(b, {true, false, true});
 
-  // Free of every tag and a reservation in one cycle, the reservation stays
+  // The first beat placed into a later job ends every reservation
   b.next().free_all = true;
-  b.next().reserve_valid = true;
-  b.next().reserve_tag = 0x01;
   b.idle(1);
+  reserve(b, 0x01);
   b.push_tag(0x5A);
   b.push_tag(0x01);
   b.push_tag(0xFF);
@@ -989,6 +1043,8 @@ void test_reserved_tags(Bench &b) {
   // A reservation in the push cycle is not seen by that push
   b.next().free_all = true;
   b.idle(1);
+  const int slot = push_aborted(b, 0x77);
+  b.expect(slot >= 0, "job with a free tag accepted");
   ApbIn apb;
   apb.psel = true;
   apb.pwrite = true;
@@ -997,18 +1053,13 @@ void test_reserved_tags(Bench &b) {
   apb.pstrb = 0xF;
   b.cycle(apb);
   apb.penable = true;
-  b.next().reserve_valid = true;
-  b.next().reserve_tag = 0x77;
+  b.loader_finish_next(unsigned(slot), ST_ABORTED, true);
   b.cycle(apb);
   b.push_tag(0x77);
-  expect_rejections(b, {false, true});
+  expect_rejections(b, {false, false, true});
 
   // Reserved tags survive until they are freed
-  for (unsigned tag = 0; tag < 256; tag += 17) {
-    b.next().reserve_valid = true;
-    b.next().reserve_tag = tag;
-    b.idle(1);
-  }
+  for (unsigned tag = 0; tag < 256; tag += 17) reserve(b, tag);
   std::vector<bool> rejected;
   for (unsigned i = 0; i < 16; ++i) {
     unsigned tag = b.random(256);
@@ -1027,19 +1078,14 @@ void test_reserved_tags_apart(Bench &b) {
   b.write(OFF_DESC_F, (f2 << 16) | f1);
   const unsigned first = 0xE1;
   const unsigned second = 0xE2;
-  b.next().reserve_valid = true;
-  b.next().reserve_tag = first;
-  b.idle(1);
-  b.next().reserve_valid = true;
-  b.next().reserve_tag = second;
-  b.idle(1);
+  reserve(b, first);
+  reserve(b, second);
   b.push_tag(first);
   b.push_tag(second);
   expect_rejections(b, {true, true});
 
   // The stale packet of the first job is dropped, the second tag stays reserved
-  b.next().free_valid = true;
-  b.next().free_tag = first;
+  drop_unknown_next(b, first);
   b.idle(1);
   b.push_tag(second);
   b.push_tag(first);
@@ -1047,39 +1093,37 @@ void test_reserved_tags_apart(Bench &b) {
   expect_rejections(b, {true, false, true});
 
   // A free of a tag that is not reserved changes nothing
-  b.next().free_valid = true;
-  b.next().free_tag = 0x33;
+  drop_unknown_next(b, 0x33);
   b.idle(1);
   b.push_tag(second);
   expect_rejections(b, {true});
 
   // The second stale packet is dropped
-  b.next().free_valid = true;
-  b.next().free_tag = second;
+  drop_unknown_next(b, second);
   b.idle(1);
   b.push_tag(second);
   b.push_tag(first);
   expect_rejections(b, {false, false});
 
   // A free and a reservation of different tags in one cycle both take effect
-  b.next().reserve_valid = true;
-  b.next().reserve_tag = first;
-  b.idle(1);
-  b.next().free_valid = true;
-  b.next().free_tag = first;
-  b.next().reserve_valid = true;
-  b.next().reserve_tag = second;
-  b.idle(1);
+  reserve(b, first);
+  int slot = push_aborted(b, second);
+  b.loader_finish_next(unsigned(slot), ST_ABORTED, true);
+  drop_unknown_next(b, first);
+  b.idle(3);
+  b.drain();
   b.push_tag(first);
   b.push_tag(second);
   expect_rejections(b, {false, true});
 
   // A free and a reservation of the same tag in one cycle leave it reserved
-  b.next().free_valid = true;
-  b.next().free_tag = second;
-  b.next().reserve_valid = true;
-  b.next().reserve_tag = second;
+  drop_unknown_next(b, second);
   b.idle(1);
+  slot = push_aborted(b, second);
+  b.loader_finish_next(unsigned(slot), ST_ABORTED, true);
+  drop_unknown_next(b, second);
+  b.idle(3);
+  b.drain();
   b.push_tag(second);
   expect_rejections(b, {true});
 
@@ -1092,20 +1136,14 @@ void test_reserved_tags_apart(Bench &b) {
   apb.pstrb = 0xF;
   b.cycle(apb);
   apb.penable = true;
-  b.next().free_valid = true;
-  b.next().free_tag = second;
+  drop_unknown_next(b, second);
   b.cycle(apb);
   b.push_tag(second);
   expect_rejections(b, {true, false});
 
   // A later job's packet frees every tag
-  for (unsigned tag : {first, second, 0x00u, 0xFFu}) {
-    b.next().reserve_valid = true;
-    b.next().reserve_tag = tag;
-    b.idle(1);
-  }
-  b.next().free_valid = true;
-  b.next().free_tag = 0x00;
+  for (unsigned tag : {first, second, 0x00u, 0xFFu}) reserve(b, tag);
+  drop_unknown_next(b, 0x00);
   b.idle(1);
   b.push_tag(0x00);
   b.push_tag(first);
@@ -1114,6 +1152,69 @@ void test_reserved_tags_apart(Bench &b) {
   b.idle(1);
   for (unsigned tag : {first, second, 0x00u, 0xFFu}) b.push_tag(tag);
   expect_rejections(b, {false, false, false, false});
+}
+
+// An input error that the loader decided in the access cycle of an abort of the same job
+// arrives in the cycle after it, and the job completes ABORTED. A job that had placed no beat
+// also reserves its tag. An abort in the cycle in which the input error arrives finds the job
+// finished and looks for another one.
+void test_abort_meets_input_error(Bench &b) {
+  unsigned f1, f2;
+  legal_params(2048, f1, f2);
+  b.write(OFF_DESC_K, 2048);
+  b.write(OFF_DESC_F, (f2 << 16) | f1);
+  b.write(OFF_IRQ_ENABLE, 0x100);
+  for (bool queued : {true, false}) {
+    b.push_tag(0x21);
+    b.push_tag(0x22);
+    const unsigned slot = b.slot_at(0);
+    b.write(OFF_ABORT, 0x21);
+    b.loader_finish_next(slot, ST_INPUT_ERROR, queued);
+    b.idle(1);
+    b.expect(!b.irq(), "completion not seen in the cycle after the abort");
+    b.idle(1);
+    b.expect(b.irq(), "completion seen two cycles after the input error");
+    b.expect_eq(b.read(OFF_STATUS) & 0x8, 0, "abort matched the failed job");
+    b.push_tag(0x21);
+    finish_all(b, SRC_OUTPUT, ST_OK, 2);
+    std::vector<Completion> got = b.drain();
+    b.expect_eq(got.size(), 3, "completion count");
+    if (got.size() == 3) {
+      b.expect_eq(got[0].status, ST_ABORTED, "input error met by the abort completes ABORTED");
+      b.expect_eq(got[0].halves, 0, "aborted job reports no halves");
+      b.expect_eq(got[1].status, ST_OK, "next job unaffected");
+      b.expect_eq(got[2].status, queued ? ST_REJECTED : ST_OK,
+                  "tag reserved only when the job had placed no beat");
+    }
+    b.next().free_all = true;
+    b.idle(1);
+  }
+  b.expect_eq(b.read(OFF_STAT_JOBS_ABORTED), 2, "aborted jobs counted");
+  b.expect_eq(b.read(OFF_STAT_JOBS_INPUT_ERROR), 0, "no input error counted");
+
+  // The abort in the cycle in which the input error arrives takes the next job with the tag
+  b.push_tag(0x31);
+  b.push_tag(0x31);
+  ApbIn apb;
+  apb.psel = true;
+  apb.pwrite = true;
+  apb.paddr = OFF_ABORT;
+  apb.pwdata = 0x31;
+  apb.pstrb = 0xF;
+  b.cycle(apb);
+  apb.penable = true;
+  b.loader_finish_next(b.slot_at(0), ST_INPUT_ERROR, true);
+  b.cycle(apb);
+  b.expect(!b.model().ring()[0].abort && b.model().ring()[1].abort,
+           "input error in the abort cycle wins");
+  b.push_tag(0x31);
+  finish_all(b, SRC_CTRL, ST_ABORTED, 3);
+  std::vector<Completion> got = b.drain();
+  b.expect_eq(got.size(), 3, "completion count");
+  if (got.size() == 3) {
+    b.expect_eq(got[0].status, ST_INPUT_ERROR, "input error wins");
+    b.expect_eq(got[2].status, ST_ABORTED, "tag not reserved by an input error");
+  }
 }
 
 void test_statistics(Bench &b) {
@@ -1155,7 +1256,6 @@ void test_reset_mid_traffic(Bench &b) {
   for (unsigned round = 0; round < 4; ++round) {
     b.env().finish = 0.2;
     b.env().decide = 0.05;
-    b.env().reserve = 0.02;
     b.env().free = 0.02;
     b.env().clear = 0.01;
     b.env().busy = 0.5;
@@ -1257,7 +1357,6 @@ void test_geometry(Bench &b) {
 void test_random(Bench &b) {
   b.env().finish = 0.15;
   b.env().decide = 0.05;
-  b.env().reserve = 0.01;
   b.env().free = 0.01;
   b.env().clear = 0.005;
   b.env().unknown = 0.005;
@@ -1313,6 +1412,7 @@ int main(int argc, char **argv) {
       {"abort", test_abort},
       {"reserved_tags", test_reserved_tags},
       {"reserved_tags_apart", test_reserved_tags_apart},
+      {"abort_meets_input_error", test_abort_meets_input_error},
       {"statistics", test_statistics},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"geometry", test_geometry},
