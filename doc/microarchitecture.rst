@@ -536,7 +536,7 @@ Unit interfaces
 
 All units share ``clk`` and the synchronized active-low reset ``rst_n``. Names
 follow ``source_destination_meaning``. ``ctrl_*`` broadcasts come from
-``htd_iter_ctrl``, ``regs_*`` from the job ring in ``htd_regs``,
+``htd_iter_ctrl``, ``ring_*`` from the job ring in ``htd_regs``,
 ``agu_issue`` from ``htd_qpp_agu`` and ``siso_out`` from ``htd_siso_array``.
 Struct types are in ``htd_pkg``.
 
@@ -546,20 +546,27 @@ Job ring (``htd_job_ring`` in ``htd_regs``)
    order whatever unit finishes a job. The push stores the job's geometry
    (``geom_t``: log2 P, ``M`` and the last radix-4 step, from ``job_geometry``
    of the staged K) with the descriptor, and no unit derives P from K after
-   that. The ring exports ``regs_slot_tag[16]``, ``regs_slot_done[16]``,
-   ``regs_slot_abort[16]`` and ``regs_q_tail`` (5-bit pointer with wrap bit),
-   all from flops, and serves the slot entries through registered read ports.
-   Units finish a slot with ``*_regs_finish_valid`` and ``*_regs_finish``
-   (``finish_t``), and several units may finish different slots in one cycle.
-   A rejected descriptor is finished at push. ``htd_iter_ctrl`` marks a slot
-   decided with ``ctrl_regs_decide_valid`` and ``ctrl_regs_decide_slot``. They
-   are driven in the cycle of the decision, from the controller's flops, the
-   half results of the extrinsic memory and the CRC unit, and the slot's abort
-   flag. An abort marks the oldest live slot with the tag that is not done,
-   decided or already abort-marked. A decision or a finish in the cycle of the
-   abort write excludes its slot as well, so the abort then looks for another
-   job. A slot is therefore never both abort-marked and decided, and an
-   abort-marked slot is always finished ABORTED. The checkers assert both.
+   that. The ring exports ``ring_loader_slot_tag[16]``,
+   ``ring_loader_slot_done[16]``, ``ring_slot_abort[16]`` (also read by the
+   controller) and ``ring_loader_tail`` (5-bit pointer with wrap bit), all
+   from flops, and serves the slot entries through registered read ports.
+   The controller and the output unit finish a slot with
+   ``*_ring_finish_valid`` and ``*_ring_finish`` (``finish_t``), the loader
+   with its event register (below), and several units may finish different
+   slots in one cycle. A rejected descriptor is finished at push.
+   ``htd_iter_ctrl`` marks a slot decided with ``ctrl_ring_decide_valid`` and
+   ``ctrl_ring_decide_slot``. They are driven in the cycle of the decision,
+   from the controller's flops, the half results of the extrinsic memory and
+   the CRC unit, and the slot's abort flag.
+
+   An abort marks the oldest slot with the tag, counted from the head, that is
+   still open: not done, not decided and not already abort-marked. A slot that
+   is decided or finished in the access cycle of the abort write is not open
+   either, so the abort then looks for another job. For the loader the
+   finishing slot is the one in its event register. A slot is therefore never
+   both abort-marked and decided, and an abort-marked slot always completes
+   ABORTED. The checkers assert both, and they assert the abort's target
+   against their own search from the head.
 
 Ring read ports
    The loader and the controller name a slot from one of their flops, and the
@@ -572,23 +579,23 @@ Ring read ports
         - Type
         - Direction
         - Meaning
-      * - ``loader_regs_read_slot``
+      * - ``loader_ring_read_slot``
         - ``slot_t``
         - in
         - Slot the loader expects input for
-      * - ``regs_loader_cur``
+      * - ``ring_loader_cur``
         - ``load_entry_t``
         - out
         - Tag, log2 P and ``M`` of the slot named in the previous cycle
-      * - ``regs_loader_next``
+      * - ``ring_loader_next``
         - ``load_entry_t``
         - out
         - The same for the slot above it, with a 4-bit wrap
-      * - ``loader_regs_job_slot``
+      * - ``loader_ring_job_slot``
         - ``slot_t``
         - in
         - Slot of the job offered to the controller (``loader_ctrl_job_slot``)
-      * - ``regs_ctrl_next``
+      * - ``ring_ctrl_next``
         - ``slot_entry_t``
         - out
         - Descriptor and geometry of the slot named in the previous cycle
@@ -598,13 +605,77 @@ Ring read ports
    the same cycle. It then holds what a plain read would return one cycle
    later, and a job pushed in cycle P can be read from P+1. The expected
    pointer moves by at most one slot per cycle. In the cycle after a move the
-   loader uses ``regs_loader_next``, and otherwise ``regs_loader_cur``, which
+   loader uses ``ring_loader_next``, and otherwise ``ring_loader_cur``, which
    in both cases is the entry of its current expected slot. The tag for the
    tag check and the reservation, ``log2p`` and ``seg_len`` all come from
    these registers. A packet for a later job is recognised from
-   ``regs_slot_tag[16]`` with ``regs_slot_done``, ``regs_slot_abort`` and
-   ``regs_q_tail``. The controller port has no bypass, because a push never
-   writes a live slot.
+   ``ring_loader_slot_tag[16]`` with ``ring_loader_slot_done``,
+   ``ring_slot_abort`` and ``ring_loader_tail``. The controller port has no
+   bypass, because a push never writes a live slot.
+
+Loader events
+   The loader reports to the ring through one register of type
+   ``load_event_t`` (``loader_ring_event``), reset to zero, with no logic
+   after it. The loader takes every decision in the cycle D in which it
+   places the beat or reaches the job, and its own state moves on in D: the
+   drop, the freed side, the step of the expected pointer, the new placement
+   and the pop of the input buffer. The register holds what the ring must
+   apply, and the ring applies it in D + 1.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Field
+        - Meaning
+      * - ``finish_valid``, ``finish``
+        - The expected job fails, INPUT_ERROR or ABORTED, with zero halves
+      * - ``finish_queued``
+        - The failed job had placed no beat. A beat placed in D counts, so a
+          one-beat packet never sets it
+      * - ``reserve_valid``, ``reserve_tag``
+        - A queued job that the loader found aborted reserves its tag. The tag
+          is the failed job's tag with every finish
+      * - ``free_valid``, ``free_tag``
+        - A sop beat whose tag matches no waiting job was dropped, which ends
+          that tag's reservation
+      * - ``free_all``
+        - The first beat of the expected job was placed, which ends every
+          reservation
+      * - ``unknown_packet``
+        - Sets ``STATUS.UNKNOWN_PACKET`` in ``htd_regs``
+
+   The ring applies a finish to the slot's result and done flag, skips that
+   slot in the abort search of the same cycle, and applies the reservations
+   with a reservation winning over the end of the same tag's reservation.
+   The end of every reservation never comes with a reservation, because the
+   two follow from different steps of the loader.
+
+   An abort written in D sets the slot's abort flag at the end of D, too late
+   for the loader's decision, so the loader may still report INPUT_ERROR for
+   that job. When the ring applies an INPUT_ERROR finish to an abort-marked
+   slot, the job completes ABORTED instead, and when ``finish_queued`` is set
+   it also reserves ``reserve_tag``. This is the result the loader would have
+   reported had it seen the abort a cycle earlier. Without it the abort would
+   mark a job that then completes INPUT_ERROR, which breaks the rule that an
+   abort-marked slot completes ABORTED, and a stale packet of a job passed
+   over could load into a later job with the same tag. The loader behaves in
+   the same way in both cases.
+
+   The cycles that follow, with D the decision cycle:
+
+   * A job fails in D + 1 and its completion enters the FIFO from D + 2.
+   * An abort written in D or earlier completes the job ABORTED. One written
+     in D + 1 finds the slot finishing, so the input error wins and the abort
+     looks for another job.
+   * The loader sees an abort flag in the cycle after the abort's access
+     cycle, so a loading job or a queued job it has reached finishes ABORTED
+     two cycles after the access cycle.
+   * Passing over jobs for a later job's packet takes one loader step per
+     job, rejected and aborted jobs included. Each job failed in its step
+     finishes one cycle later, and the first beat is placed into the matching
+     job in the cycle after the step for the last job before it.
+   * ``STATUS.UNKNOWN_PACKET`` and the end of one or of every reservation
+     take effect in D + 1.
 
 Loader to controller
    ``loader_ctrl_job_valid``, ``loader_ctrl_job_slot``, ``loader_ctrl_job_side``
@@ -616,51 +687,32 @@ Loader to controller
    job on side 0. A side's slot is set when its load starts, so an offered
    job's slot is already shown in the cycle before, unless a take happened in
    that cycle. The controller never takes in two cycles in a row, so the ring
-   can register ``regs_ctrl_next`` for ``loader_ctrl_job_slot`` a cycle ahead
+   can register ``ring_ctrl_next`` for ``loader_ctrl_job_slot`` a cycle ahead
    of the take.
 
-   Every ``htd_llr_loader`` output leaves a flop except the following.
-
-   .. list-table::
-      :header-rows: 1
-
-      * - Output
-        - Reason
-      * - ``llr_tready``
-        - Decoded from the input FIFO's count flops and gated by the
-          ``reset_loader_in_service`` flop. A register would delay the first
-          ready after reset by a cycle.
-      * - ``loader_regs_finish*``, ``loader_regs_reserve*``,
-          ``loader_regs_free*``, ``loader_regs_unknown_packet``
-        - Decided from the ring flags and the head beat of the same cycle.
-          The specification fixes the cycles of INPUT_ERROR, of queued-abort
-          completions, of tag reservations and of UNKNOWN_PACKET, and an abort
-          written in the cycle of an input error must meet it there.
-
-   These events cross two units in one cycle, so ``syn/constraint.sdc`` gives
-   them their own input budget at ``htd_regs``. They arrive at 60% of the
-   period, the end of the loader's 40% output budget, and the ring has the
-   remaining 40% for its logic behind them. The other ring inputs, among them
-   ``loader_regs_read_slot`` and ``loader_regs_job_slot``, keep the common
-   input budget of 40%.
+   Every ``htd_llr_loader`` output leaves a flop except ``llr_tready``. It is
+   decoded from the input FIFO's count flops and gated by the
+   ``reset_loader_in_service`` flop, because a register would delay the first
+   ready after reset by a cycle. The read slot ``loader_ring_read_slot`` is the
+   expected pointer flop itself.
 
 Job and half configuration
    ``ctrl_job_cfg`` (``job_cfg_t``) holds the decoding job and changes only with
    the one-cycle ``ctrl_job_start``. ``ctrl_half_cfg`` (``half_cfg_t``) changes
    only with ``ctrl_half_start``. The controller takes the next loaded job while
-   the current one decodes. In the take cycle it captures ``regs_ctrl_next``
+   the current one decodes. In the take cycle it captures ``ring_ctrl_next``
    with the loader's slot and side, and from the next cycle it presents the job
    on ``ctrl_next_cfg`` with a ``ctrl_next_setup`` pulse. ``ctrl_next_cfg``
    comes from flops only, with the buffer the job will get at its start. The
    capture relies on two facts, which the checkers assert:
 
    * ``loader_ctrl_job_slot`` holds its value in the cycle before a take, which
-     makes ``regs_ctrl_next`` the entry of the slot taken.
+     makes ``ring_ctrl_next`` the entry of the slot taken.
    * The entry of a live slot never changes, because a push writes only a free
      slot.
 
    The abort flags of the next job and of the decoding job are selected from
-   ``regs_slot_abort`` by the controller's own slot flops, and an abort is seen
+   ``ring_slot_abort`` by the controller's own slot flops, and an abort is seen
    in the cycle after its write. The CRC unit prepares the next job's constants
    in the background and shows ``crc_ctrl_ready`` when they are done, and the
    next job starts only then. A job switch then costs no more than a half

@@ -17,21 +17,14 @@ module htd_llr_place
     output logic place_fifo_pop,
 
     // JOB RING
-    input  tag_t        [QUEUE_DEPTH-1:0] regs_slot_tag,
-    input  logic        [QUEUE_DEPTH-1:0] regs_slot_done,
-    input  logic        [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input  qptr_t                         regs_q_tail,
-    output slot_t                         loader_regs_read_slot,
-    input  load_entry_t                   regs_loader_cur,
-    input  load_entry_t                   regs_loader_next,
-    output logic                          loader_regs_finish_valid,
-    output finish_t                       loader_regs_finish,
-    output logic                          loader_regs_reserve_valid,
-    output tag_t                          loader_regs_reserve_tag,
-    output logic                          loader_regs_free_valid,
-    output tag_t                          loader_regs_free_tag,
-    output logic                          loader_regs_free_all,
-    output logic                          loader_regs_unknown_packet,
+    input  tag_t        [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
+    input  logic        [QUEUE_DEPTH-1:0] ring_loader_slot_done,
+    input  logic        [QUEUE_DEPTH-1:0] ring_slot_abort,
+    input  qptr_t                         ring_loader_tail,
+    output slot_t                         loader_ring_read_slot,
+    input  load_entry_t                   ring_loader_cur,
+    input  load_entry_t                   ring_loader_next,
+    output load_event_t                   loader_ring_event,
 
     // LOADED JOB HAND-OVER
     output logic  loader_ctrl_job_valid,
@@ -102,10 +95,10 @@ module htd_llr_place
   logic expected_live;
 
   assign expected_slot  = expected_q[SLOT_WIDTH-1:0];
-  assign expected_entry = advanced_q ? regs_loader_next : regs_loader_cur;
-  assign expected_valid = (expected_q != regs_q_tail);
-  assign expected_done  = regs_slot_done[expected_slot];
-  assign expected_abort = regs_slot_abort[expected_slot];
+  assign expected_entry = advanced_q ? ring_loader_next : ring_loader_cur;
+  assign expected_valid = (expected_q != ring_loader_tail);
+  assign expected_done  = ring_loader_slot_done[expected_slot];
+  assign expected_abort = ring_slot_abort[expected_slot];
   assign expected_live  = expected_valid && !expected_done && !expected_abort;
 
   // LATER JOB WITH THE BEAT TAG
@@ -113,7 +106,7 @@ module htd_llr_place
   logic [QUEUE_DEPTH-1:0] later_hit;
   logic later_match;
 
-  assign waiting_count = regs_q_tail - expected_q;
+  assign waiting_count = ring_loader_tail - expected_q;
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
@@ -121,9 +114,9 @@ module htd_llr_place
       distance = slot_t'(i) - expected_slot;
       later_hit[i] = (distance != '0)
           && (qptr_t'(distance) < waiting_count)
-          && !regs_slot_done[i]
-          && !regs_slot_abort[i]
-          && (regs_slot_tag[i] == fifo_place_tag);
+          && !ring_loader_slot_done[i]
+          && !ring_slot_abort[i]
+          && (ring_loader_slot_tag[i] == fifo_place_tag);
     end
   end
 
@@ -135,6 +128,7 @@ module htd_llr_place
   logic advance;
   logic finish_valid;
   job_status_e finish_status;
+  logic finish_queued;
   logic reserve_valid;
   logic free_valid;
   logic free_all;
@@ -153,6 +147,7 @@ module htd_llr_place
     advance = 1'b0;
     finish_valid = 1'b0;
     finish_status = STATUS_INPUT_ERROR;
+    finish_queued = 1'b0;
     reserve_valid = 1'b0;
     free_valid = 1'b0;
     free_all = 1'b0;
@@ -207,6 +202,7 @@ module htd_llr_place
         advance = 1'b1;
         finish_valid = 1'b1;
         finish_status = STATUS_ABORTED;
+        finish_queued = 1'b1;
         reserve_valid = 1'b1;
       end
 
@@ -238,6 +234,7 @@ module htd_llr_place
         end else if (later_match) begin
           advance = 1'b1;
           finish_valid = 1'b1;
+          finish_queued = 1'b1;
         end else begin
           place_fifo_pop = 1'b1;
           unknown_packet = 1'b1;
@@ -340,21 +337,37 @@ module htd_llr_place
     end
   end
 
-  // OUTPUTS
-  assign loader_regs_finish_valid = finish_valid;
-  assign loader_regs_finish.slot = expected_slot;
-  assign loader_regs_finish.status = finish_status;
-  assign loader_regs_finish.halves = '0;
-  assign loader_regs_finish.crc_pass = 1'b0;
-  assign loader_regs_finish.stop = STOP_NONE;
-  assign loader_regs_reserve_valid = reserve_valid;
-  assign loader_regs_reserve_tag = expected_entry.tag;
-  assign loader_regs_free_valid = free_valid;
-  assign loader_regs_free_tag = fifo_place_tag;
-  assign loader_regs_free_all = free_all;
-  assign loader_regs_unknown_packet = unknown_packet;
+  // RING EVENT
+  // The ring applies each decision in the cycle after it, from this register.
+  load_event_t event_d;
+  load_event_t event_q;
 
-  assign loader_regs_read_slot = expected_slot;
+  always_comb begin
+    event_d = '0;
+    event_d.finish_valid = finish_valid;
+    event_d.finish.slot = expected_slot;
+    event_d.finish.status = finish_status;
+    event_d.finish.stop = STOP_NONE;
+    event_d.finish_queued = finish_queued;
+    event_d.reserve_valid = reserve_valid;
+    event_d.reserve_tag = expected_entry.tag;
+    event_d.free_valid = free_valid;
+    event_d.free_tag = fifo_place_tag;
+    event_d.free_all = free_all;
+    event_d.unknown_packet = unknown_packet;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+    end else begin
+      event_q <= event_d;
+    end
+  end
+
+  // OUTPUTS
+  assign loader_ring_event = event_q;
+  assign loader_ring_read_slot = expected_slot;
 
   assign loader_ctrl_job_valid = job_valid_q;
   assign loader_ctrl_job_slot = job_slot_q;

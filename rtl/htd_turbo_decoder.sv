@@ -44,29 +44,22 @@ module htd_turbo_decoder
   logic [NUM_PORTS-1:0] reset_in_service;
 
   // JOB RING
-  tag_t [QUEUE_DEPTH-1:0] regs_slot_tag;
-  logic [QUEUE_DEPTH-1:0] regs_slot_done;
-  logic [QUEUE_DEPTH-1:0] regs_slot_abort;
-  qptr_t regs_q_tail;
-  slot_t loader_regs_read_slot;
-  load_entry_t regs_loader_cur;
-  load_entry_t regs_loader_next;
-  slot_entry_t regs_ctrl_next;
-  logic loader_regs_finish_valid;
-  finish_t loader_regs_finish;
-  logic ctrl_regs_finish_valid;
-  finish_t ctrl_regs_finish;
-  logic output_regs_finish_valid;
-  finish_t output_regs_finish;
-  logic ctrl_regs_decide_valid;
-  slot_t ctrl_regs_decide_slot;
+  tag_t [QUEUE_DEPTH-1:0] ring_loader_slot_tag;
+  logic [QUEUE_DEPTH-1:0] ring_loader_slot_done;
+  logic [QUEUE_DEPTH-1:0] ring_slot_abort;
+  qptr_t ring_loader_tail;
+  slot_t loader_ring_read_slot;
+  load_entry_t ring_loader_cur;
+  load_entry_t ring_loader_next;
+  slot_entry_t ring_ctrl_next;
+  load_event_t loader_ring_event;
+  logic ctrl_ring_finish_valid;
+  finish_t ctrl_ring_finish;
+  logic output_ring_finish_valid;
+  finish_t output_ring_finish;
+  logic ctrl_ring_decide_valid;
+  slot_t ctrl_ring_decide_slot;
   logic ctrl_regs_half_done;
-  logic loader_regs_reserve_valid;
-  tag_t loader_regs_reserve_tag;
-  logic loader_regs_free_valid;
-  tag_t loader_regs_free_tag;
-  logic loader_regs_free_all;
-  logic loader_regs_unknown_packet;
 
   // LOADER HAND-OVER
   logic loader_ctrl_job_valid;
@@ -141,96 +134,82 @@ module htd_turbo_decoder
 
   // REGISTERS AND JOB RING
   htd_regs u_regs (
-      .clk                       (clk),
-      .rst_n                     (rst_n_sync),
-      .reset_regs_in_service     (reset_in_service[PORT_APB]),
-      .apb_psel                  (apb_psel),
-      .apb_penable               (apb_penable),
-      .apb_pwrite                (apb_pwrite),
-      .apb_paddr                 (apb_paddr),
-      .apb_pwdata                (apb_pwdata),
-      .apb_pstrb                 (apb_pstrb),
-      .apb_pprot                 (apb_pprot),
-      .apb_pready                (apb_pready),
-      .apb_prdata                (apb_prdata),
-      .apb_pslverr               (apb_pslverr),
-      .irq                       (irq),
-      .regs_slot_tag             (regs_slot_tag),
-      .regs_slot_done            (regs_slot_done),
-      .regs_slot_abort           (regs_slot_abort),
-      .regs_q_tail               (regs_q_tail),
-      .loader_regs_read_slot     (loader_regs_read_slot),
-      .regs_loader_cur           (regs_loader_cur),
-      .regs_loader_next          (regs_loader_next),
-      .loader_regs_job_slot      (loader_ctrl_job_slot),
-      .regs_ctrl_next            (regs_ctrl_next),
-      .loader_regs_finish_valid  (loader_regs_finish_valid),
-      .loader_regs_finish        (loader_regs_finish),
-      .ctrl_regs_finish_valid    (ctrl_regs_finish_valid),
-      .ctrl_regs_finish          (ctrl_regs_finish),
-      .output_regs_finish_valid  (output_regs_finish_valid),
-      .output_regs_finish        (output_regs_finish),
-      .ctrl_regs_decide_valid    (ctrl_regs_decide_valid),
-      .ctrl_regs_decide_slot     (ctrl_regs_decide_slot),
-      .loader_regs_reserve_valid (loader_regs_reserve_valid),
-      .loader_regs_reserve_tag   (loader_regs_reserve_tag),
-      .loader_regs_free_valid    (loader_regs_free_valid),
-      .loader_regs_free_tag      (loader_regs_free_tag),
-      .loader_regs_free_all      (loader_regs_free_all),
-      .loader_regs_unknown_packet(loader_regs_unknown_packet),
-      .siso_regs_busy            (siso_busy),
-      .ctrl_regs_half_done       (ctrl_regs_half_done)
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .reset_regs_in_service   (reset_in_service[PORT_APB]),
+      .apb_psel                (apb_psel),
+      .apb_penable             (apb_penable),
+      .apb_pwrite              (apb_pwrite),
+      .apb_paddr               (apb_paddr),
+      .apb_pwdata              (apb_pwdata),
+      .apb_pstrb               (apb_pstrb),
+      .apb_pprot               (apb_pprot),
+      .apb_pready              (apb_pready),
+      .apb_prdata              (apb_prdata),
+      .apb_pslverr             (apb_pslverr),
+      .irq                     (irq),
+      .ring_loader_slot_tag    (ring_loader_slot_tag),
+      .ring_loader_slot_done   (ring_loader_slot_done),
+      .ring_slot_abort         (ring_slot_abort),
+      .ring_loader_tail        (ring_loader_tail),
+      .loader_ring_read_slot   (loader_ring_read_slot),
+      .ring_loader_cur         (ring_loader_cur),
+      .ring_loader_next        (ring_loader_next),
+      .loader_ring_job_slot    (loader_ctrl_job_slot),
+      .ring_ctrl_next          (ring_ctrl_next),
+      .loader_ring_event       (loader_ring_event),
+      .ctrl_ring_finish_valid  (ctrl_ring_finish_valid),
+      .ctrl_ring_finish        (ctrl_ring_finish),
+      .output_ring_finish_valid(output_ring_finish_valid),
+      .output_ring_finish      (output_ring_finish),
+      .ctrl_ring_decide_valid  (ctrl_ring_decide_valid),
+      .ctrl_ring_decide_slot   (ctrl_ring_decide_slot),
+      .siso_regs_busy          (siso_busy),
+      .ctrl_regs_half_done     (ctrl_regs_half_done)
   );
 
   // LLR LOADER
   htd_llr_loader u_llr_loader (
-      .clk                       (clk),
-      .rst_n                     (rst_n_sync),
-      .reset_loader_in_service   (reset_in_service[PORT_LLR]),
-      .llr_tvalid                (llr_tvalid),
-      .llr_tready                (llr_tready),
-      .llr_tdata                 (llr_tdata),
-      .llr_tuser                 (llr_tuser),
-      .llr_tlast                 (llr_tlast),
-      .regs_slot_tag             (regs_slot_tag),
-      .regs_slot_done            (regs_slot_done),
-      .regs_slot_abort           (regs_slot_abort),
-      .regs_q_tail               (regs_q_tail),
-      .loader_regs_read_slot     (loader_regs_read_slot),
-      .regs_loader_cur           (regs_loader_cur),
-      .regs_loader_next          (regs_loader_next),
-      .loader_regs_finish_valid  (loader_regs_finish_valid),
-      .loader_regs_finish        (loader_regs_finish),
-      .loader_regs_reserve_valid (loader_regs_reserve_valid),
-      .loader_regs_reserve_tag   (loader_regs_reserve_tag),
-      .loader_regs_free_valid    (loader_regs_free_valid),
-      .loader_regs_free_tag      (loader_regs_free_tag),
-      .loader_regs_free_all      (loader_regs_free_all),
-      .loader_regs_unknown_packet(loader_regs_unknown_packet),
-      .loader_ctrl_job_valid     (loader_ctrl_job_valid),
-      .loader_ctrl_job_slot      (loader_ctrl_job_slot),
-      .loader_ctrl_job_side      (loader_ctrl_job_side),
-      .ctrl_loader_job_ready     (ctrl_loader_job_ready),
-      .ctrl_loader_release_valid (ctrl_loader_release_valid),
-      .ctrl_loader_release_side  (ctrl_loader_release_side),
-      .ctrl_job_cfg              (ctrl_job_cfg),
-      .ctrl_half_cfg             (ctrl_half_cfg),
-      .ctrl_dp_flush             (ctrl_dp_flush),
-      .agu_issue                 (agu_issue),
-      .loader_siso_chan          (loader_siso_chan),
-      .loader_siso_tail          (loader_siso_tail)
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .reset_loader_in_service  (reset_in_service[PORT_LLR]),
+      .llr_tvalid               (llr_tvalid),
+      .llr_tready               (llr_tready),
+      .llr_tdata                (llr_tdata),
+      .llr_tuser                (llr_tuser),
+      .llr_tlast                (llr_tlast),
+      .ring_loader_slot_tag     (ring_loader_slot_tag),
+      .ring_loader_slot_done    (ring_loader_slot_done),
+      .ring_slot_abort          (ring_slot_abort),
+      .ring_loader_tail         (ring_loader_tail),
+      .loader_ring_read_slot    (loader_ring_read_slot),
+      .ring_loader_cur          (ring_loader_cur),
+      .ring_loader_next         (ring_loader_next),
+      .loader_ring_event        (loader_ring_event),
+      .loader_ctrl_job_valid    (loader_ctrl_job_valid),
+      .loader_ctrl_job_slot     (loader_ctrl_job_slot),
+      .loader_ctrl_job_side     (loader_ctrl_job_side),
+      .ctrl_loader_job_ready    (ctrl_loader_job_ready),
+      .ctrl_loader_release_valid(ctrl_loader_release_valid),
+      .ctrl_loader_release_side (ctrl_loader_release_side),
+      .ctrl_job_cfg             (ctrl_job_cfg),
+      .ctrl_half_cfg            (ctrl_half_cfg),
+      .ctrl_dp_flush            (ctrl_dp_flush),
+      .agu_issue                (agu_issue),
+      .loader_siso_chan         (loader_siso_chan),
+      .loader_siso_tail         (loader_siso_tail)
   );
 
   // ITERATION CONTROLLER
   htd_iter_ctrl u_iter_ctrl (
       .clk                       (clk),
       .rst_n                     (rst_n_sync),
-      .regs_ctrl_next            (regs_ctrl_next),
-      .regs_slot_abort           (regs_slot_abort),
-      .ctrl_regs_finish_valid    (ctrl_regs_finish_valid),
-      .ctrl_regs_finish          (ctrl_regs_finish),
-      .ctrl_regs_decide_valid    (ctrl_regs_decide_valid),
-      .ctrl_regs_decide_slot     (ctrl_regs_decide_slot),
+      .ring_ctrl_next            (ring_ctrl_next),
+      .ring_slot_abort           (ring_slot_abort),
+      .ctrl_ring_finish_valid    (ctrl_ring_finish_valid),
+      .ctrl_ring_finish          (ctrl_ring_finish),
+      .ctrl_ring_decide_valid    (ctrl_ring_decide_valid),
+      .ctrl_ring_decide_slot     (ctrl_ring_decide_slot),
       .ctrl_regs_half_done       (ctrl_regs_half_done),
       .loader_ctrl_job_valid     (loader_ctrl_job_valid),
       .loader_ctrl_job_slot      (loader_ctrl_job_slot),
@@ -394,8 +373,8 @@ module htd_turbo_decoder
       .crc_out_pass            (crc_out_pass),
       .output_ext_release_valid(output_ext_release_valid),
       .output_ext_release_buf  (output_ext_release_buf),
-      .output_regs_finish_valid(output_regs_finish_valid),
-      .output_regs_finish      (output_regs_finish)
+      .output_ring_finish_valid(output_ring_finish_valid),
+      .output_ring_finish      (output_ring_finish)
   );
 
 endmodule

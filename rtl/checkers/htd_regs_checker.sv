@@ -24,28 +24,19 @@ module htd_regs_checker
     input logic                        irq,
 
     // JOB RING
-    input tag_t  [QUEUE_DEPTH-1:0] regs_slot_tag,
-    input logic  [QUEUE_DEPTH-1:0] regs_slot_done,
-    input logic  [QUEUE_DEPTH-1:0] regs_slot_abort,
-    input qptr_t                   regs_q_tail,
+    input tag_t  [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
+    input logic  [QUEUE_DEPTH-1:0] ring_loader_slot_done,
+    input logic  [QUEUE_DEPTH-1:0] ring_slot_abort,
+    input qptr_t                   ring_loader_tail,
 
     // FINISH EVENTS
-    input logic    loader_regs_finish_valid,
-    input finish_t loader_regs_finish,
-    input logic    ctrl_regs_finish_valid,
-    input finish_t ctrl_regs_finish,
-    input logic    output_regs_finish_valid,
-    input finish_t output_regs_finish,
-    input logic    ctrl_regs_decide_valid,
-    input slot_t   ctrl_regs_decide_slot,
-
-    // LOADER EVENTS
-    input logic loader_regs_reserve_valid,
-    input tag_t loader_regs_reserve_tag,
-    input logic loader_regs_free_valid,
-    input tag_t loader_regs_free_tag,
-    input logic loader_regs_free_all,
-    input logic loader_regs_unknown_packet,
+    input load_event_t loader_ring_event,
+    input logic    ctrl_ring_finish_valid,
+    input finish_t ctrl_ring_finish,
+    input logic    output_ring_finish_valid,
+    input finish_t output_ring_finish,
+    input logic    ctrl_ring_decide_valid,
+    input slot_t   ctrl_ring_decide_slot,
 
     // STATISTICS
     input logic siso_regs_busy,
@@ -63,9 +54,11 @@ module htd_regs_checker
     input logic        [COUNT_WIDTH-1:0] comp_count,
 
     // JOB RING INTERNAL
-    input qptr_t                   head_q,
-    input desc_t [QUEUE_DEPTH-1:0] slot_desc_q,
-    input logic  [QUEUE_DEPTH-1:0] slot_decided_q
+    input qptr_t                    head_q,
+    input desc_t [ QUEUE_DEPTH-1:0] slot_desc_q,
+    input logic  [ QUEUE_DEPTH-1:0] slot_decided_q,
+    input logic                     abort_match,
+    input logic  [2**TAG_WIDTH-1:0] reserved_q
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -125,9 +118,9 @@ module htd_regs_checker
   logic [QUEUE_DEPTH-1:0] slot_live;
   logic apb_access;
 
-  assign ring_used  = regs_q_tail - head_q;
+  assign ring_used  = ring_loader_tail - head_q;
   assign head_slot  = head_q[SLOT_WIDTH-1:0];
-  assign tail_slot  = regs_q_tail[SLOT_WIDTH-1:0];
+  assign tail_slot  = ring_loader_tail[SLOT_WIDTH-1:0];
   assign apb_access = apb_psel && apb_penable;
 
   always_comb begin
@@ -135,6 +128,13 @@ module htd_regs_checker
       slot_live[i] = ({1'b0, slot_t'(slot_t'(i) - head_slot)} < ring_used);
     end
   end
+
+  // LOADER EVENT
+  logic loader_finish_valid;
+  finish_t loader_finish;
+
+  assign loader_finish_valid = loader_ring_event.finish_valid;
+  assign loader_finish = loader_ring_event.finish;
 
   // ACCESS DECODE
   logic   apb_transfer;
@@ -298,10 +298,10 @@ module htd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) ring_used <= qptr_t'(QUEUE_DEPTH));
 
   a_done_on_live_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) (regs_slot_done & ~slot_live) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_loader_slot_done & ~slot_live) == '0);
 
   a_abort_on_live_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) (regs_slot_abort & ~slot_live) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_slot_abort & ~slot_live) == '0);
 
   a_decided_on_live_slots :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_decided_q & ~slot_live) == '0);
@@ -309,11 +309,68 @@ module htd_regs_checker
   a_ring_level_as_pushed :
   assert property (@(posedge clk) disable iff (!rst_n) COUNT_WIDTH'(ring_used) == expected_slots_q);
 
+  // COMPLETION STATUS
+  // A job completes with the status of its finish, except that an input error
+  // applied to a slot that an abort has marked completes ABORTED.
+  job_status_e [QUEUE_DEPTH-1:0] job_status_q;
+  job_status_e loader_status;
+  logic loader_aborted;
+
+  assign loader_status = ((loader_finish.status == STATUS_INPUT_ERROR)
+      && ring_slot_abort[loader_finish.slot]) ? STATUS_ABORTED : loader_finish.status;
+  assign loader_aborted = loader_finish_valid && (loader_status == STATUS_ABORTED);
+
+  // TAG RESERVATIONS
+  // A job that completes ABORTED from the loader before it placed a beat
+  // reserves its own tag. The drop of a sop beat that matches no waiting job
+  // ends the reservation of its tag, and the first beat placed into the
+  // expected job ends every reservation. A reservation outlives the end of
+  // its own tag in one cycle.
+  logic [NUM_TAGS-1:0] reserved_tags_q;
+  tag_t loader_job_tag;
+  logic reservation_start;
+
+  assign loader_job_tag = slot_desc_q[loader_finish.slot].tag;
+  assign reservation_start = loader_aborted && loader_ring_event.finish_queued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_tags_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        if (reservation_start && (loader_job_tag == tag_t'(t))) begin
+          reserved_tags_q[t] <= 1'b1;
+        end else if (loader_ring_event.free_all
+            || (loader_ring_event.free_valid && (loader_ring_event.free_tag == tag_t'(t)))) begin
+          reserved_tags_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_reservations_as_events :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_q == reserved_tags_q);
+
+  // The loader reports a reservation only with the finish of a queued job
+  // that it aborts, the end of one reservation only with an unknown packet,
+  // and never a reservation and the end of every reservation together.
+  a_reserve_with_queued_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ring_event.reserve_valid |->
+      loader_finish_valid && (loader_finish.status == STATUS_ABORTED)
+      && loader_ring_event.finish_queued);
+
+  a_free_with_unknown_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ring_event.free_valid |-> loader_ring_event.unknown_packet);
+
+  a_free_all_without_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loader_ring_event.free_all |-> !(loader_finish_valid && loader_ring_event.finish_queued));
+
   // PUSH VALIDATION AND RETIRE
   // A pushed job is rejected, and so finished at once, when its descriptor
-  // breaks a rule or its tag is reserved as the push starts. The reservation
-  // is set by the loader and outlives a free of the same tag in one cycle.
-  logic [NUM_TAGS-1:0] reserved_tags_q;
+  // breaks a rule or its tag is reserved as the push starts.
   logic [QUEUE_DEPTH-1:0] job_finished_q;
   logic [QUEUE_DEPTH-1:0] job_finished;
   logic push_accepted_q;
@@ -331,19 +388,10 @@ module htd_regs_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved_tags_q <= '0;
       push_accepted_q <= 1'b0;
       push_slot_q <= '0;
       push_tag_reserved_q <= 1'b0;
     end else begin
-      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-        if (loader_regs_reserve_valid && (loader_regs_reserve_tag == tag_t'(t))) begin
-          reserved_tags_q[t] <= 1'b1;
-        end else if (loader_regs_free_all
-            || (loader_regs_free_valid && (loader_regs_free_tag == tag_t'(t)))) begin
-          reserved_tags_q[t] <= 1'b0;
-        end
-      end
       push_accepted_q <= push_accepted;
       if (push_accepted) begin
         push_slot_q <= tail_slot;
@@ -361,15 +409,23 @@ module htd_regs_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_finished_q <= '0;
+      job_status_q   <= '0;
     end else begin
       for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
         if (retire_fire && (head_slot == slot_t'(i))) begin
           job_finished_q[i] <= 1'b0;
-        end else if ((loader_regs_finish_valid && (loader_regs_finish.slot == slot_t'(i)))
-            || (ctrl_regs_finish_valid && (ctrl_regs_finish.slot == slot_t'(i)))
-            || (output_regs_finish_valid && (output_regs_finish.slot == slot_t'(i)))
-            || (push_rejected && (push_slot_q == slot_t'(i)))) begin
+        end else if (loader_finish_valid && (loader_finish.slot == slot_t'(i))) begin
           job_finished_q[i] <= 1'b1;
+          job_status_q[i]   <= loader_status;
+        end else if (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i))) begin
+          job_finished_q[i] <= 1'b1;
+          job_status_q[i]   <= ctrl_ring_finish.status;
+        end else if (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i))) begin
+          job_finished_q[i] <= 1'b1;
+          job_status_q[i]   <= output_ring_finish.status;
+        end else if (push_rejected && (push_slot_q == slot_t'(i))) begin
+          job_finished_q[i] <= 1'b1;
+          job_status_q[i]   <= STATUS_REJECTED;
         end
       end
     end
@@ -377,7 +433,7 @@ module htd_regs_checker
 
   a_push_reject_as_specified :
   assert property (@(posedge clk) disable iff (!rst_n)
-    push_accepted_q |-> (regs_slot_done[push_slot_q] == push_rejected));
+    push_accepted_q |-> (ring_loader_slot_done[push_slot_q] == push_rejected));
 
   // The oldest job leaves for the FIFO as soon as it is finished and the FIFO
   // has room, and at no other time.
@@ -389,65 +445,133 @@ module htd_regs_checker
   // FINISH AND DECIDE TARGETS
   a_loader_finish_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_regs_finish_valid |->
-      slot_live[loader_regs_finish.slot] && !regs_slot_done[loader_regs_finish.slot]);
+    loader_finish_valid |->
+      slot_live[loader_finish.slot] && !ring_loader_slot_done[loader_finish.slot]);
 
   a_ctrl_finish_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_regs_finish_valid |->
-      slot_live[ctrl_regs_finish.slot] && !regs_slot_done[ctrl_regs_finish.slot]);
+    ctrl_ring_finish_valid |->
+      slot_live[ctrl_ring_finish.slot] && !ring_loader_slot_done[ctrl_ring_finish.slot]);
 
   a_output_finish_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    output_regs_finish_valid |->
-      slot_live[output_regs_finish.slot] && !regs_slot_done[output_regs_finish.slot]);
+    output_ring_finish_valid |->
+      slot_live[output_ring_finish.slot] && !ring_loader_slot_done[output_ring_finish.slot]);
 
   a_loader_ctrl_finish_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (loader_regs_finish_valid && ctrl_regs_finish_valid) |->
-      (loader_regs_finish.slot != ctrl_regs_finish.slot));
+    (loader_finish_valid && ctrl_ring_finish_valid) |->
+      (loader_finish.slot != ctrl_ring_finish.slot));
 
   a_loader_output_finish_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (loader_regs_finish_valid && output_regs_finish_valid) |->
-      (loader_regs_finish.slot != output_regs_finish.slot));
+    (loader_finish_valid && output_ring_finish_valid) |->
+      (loader_finish.slot != output_ring_finish.slot));
 
   a_ctrl_output_finish_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ctrl_regs_finish_valid && output_regs_finish_valid) |->
-      (ctrl_regs_finish.slot != output_regs_finish.slot));
+    (ctrl_ring_finish_valid && output_ring_finish_valid) |->
+      (ctrl_ring_finish.slot != output_ring_finish.slot));
 
   a_decide_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_regs_decide_valid |->
-      slot_live[ctrl_regs_decide_slot] && !regs_slot_done[ctrl_regs_decide_slot]);
+    ctrl_ring_decide_valid |->
+      slot_live[ctrl_ring_decide_slot] && !ring_loader_slot_done[ctrl_ring_decide_slot]);
 
   // ABORT AND DECISION
   a_abort_not_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) (regs_slot_abort & slot_decided_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_slot_abort & slot_decided_q) == '0);
 
   a_decide_not_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_regs_decide_valid |-> !regs_slot_abort[ctrl_regs_decide_slot]);
+    ctrl_ring_decide_valid |-> !ring_slot_abort[ctrl_ring_decide_slot]);
 
+  // An input error may meet an abort written in the cycle in which the loader
+  // decided it, and the job then completes ABORTED.
   a_loader_finish_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    loader_regs_finish_valid && regs_slot_abort[loader_regs_finish.slot] |->
-      (loader_regs_finish.status == STATUS_ABORTED));
+    loader_finish_valid && ring_slot_abort[loader_finish.slot] |->
+      (loader_finish.status == STATUS_ABORTED) || (loader_finish.status == STATUS_INPUT_ERROR));
+
+  a_retire_status_as_finished :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_fire |-> (comp_push_data.status == ((push_rejected && (push_slot_q == head_slot)) ?
+      STATUS_REJECTED : job_status_q[head_slot])));
 
   a_ctrl_finish_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_regs_finish_valid && regs_slot_abort[ctrl_regs_finish.slot] |->
-      (ctrl_regs_finish.status == STATUS_ABORTED));
+    ctrl_ring_finish_valid && ring_slot_abort[ctrl_ring_finish.slot] |->
+      (ctrl_ring_finish.status == STATUS_ABORTED));
 
   a_output_finish_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    output_regs_finish_valid && regs_slot_abort[output_regs_finish.slot] |->
-      (output_regs_finish.status == STATUS_ABORTED));
+    output_ring_finish_valid && ring_slot_abort[output_ring_finish.slot] |->
+      (output_ring_finish.status == STATUS_ABORTED));
+
+  // ABORT TARGET
+  // An abort write marks the oldest job with its tag, counted from the head,
+  // that is still open: not done, not finishing, not aborted and not decided,
+  // a decision of the same cycle included.
+  logic abort_write;
+  tag_t abort_write_tag;
+  logic [QUEUE_DEPTH-1:0] slot_finishing;
+  logic [QUEUE_DEPTH-1:0] slot_open;
+  logic abort_found;
+  slot_t abort_target;
+  logic [QUEUE_DEPTH-1:0] abort_target_onehot;
+  logic [QUEUE_DEPTH-1:0] abort_newly_set;
+
+  assign abort_write = apb_write_transfer && at_abort && apb_full_strobe;
+  assign abort_write_tag = apb_pwdata[TAG_WIDTH-1:0];
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      slot_finishing[i] = (loader_finish_valid && (loader_finish.slot == slot_t'(i)))
+          || (ctrl_ring_finish_valid && (ctrl_ring_finish.slot == slot_t'(i)))
+          || (output_ring_finish_valid && (output_ring_finish.slot == slot_t'(i)));
+      slot_open[i] = slot_live[i] && !ring_loader_slot_done[i] && !slot_finishing[i]
+          && !ring_slot_abort[i] && !slot_decided_q[i]
+          && !(ctrl_ring_decide_valid && (ctrl_ring_decide_slot == slot_t'(i)));
+    end
+    abort_found  = 1'b0;
+    abort_target = '0;
+    for (int unsigned age = 0; age < QUEUE_DEPTH; age++) begin
+      slot_t slot;
+      slot = head_slot + slot_t'(age);
+      if (!abort_found && slot_open[slot] && (slot_desc_q[slot].tag == abort_write_tag)) begin
+        abort_found  = 1'b1;
+        abort_target = slot;
+      end
+    end
+    abort_target_onehot = '0;
+    abort_target_onehot[abort_target] = abort_write && abort_found;
+  end
+
+  logic [QUEUE_DEPTH-1:0] abort_target_onehot_q;
+  logic [QUEUE_DEPTH-1:0] ring_slot_abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_target_onehot_q <= '0;
+      ring_slot_abort_q <= '0;
+    end else begin
+      abort_target_onehot_q <= abort_target_onehot;
+      ring_slot_abort_q <= ring_slot_abort;
+    end
+  end
+
+  assign abort_newly_set = ring_slot_abort & ~ring_slot_abort_q;
+
+  a_abort_marks_oldest_open :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_newly_set == abort_target_onehot_q);
+
+  a_abort_no_match_without_open_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_write |-> (abort_match == abort_found));
 
   a_retire_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retire_fire && regs_slot_abort[head_slot] |-> (comp_push_data.status == STATUS_ABORTED));
+    retire_fire && ring_slot_abort[head_slot] |-> (comp_push_data.status == STATUS_ABORTED));
 
   // COMPLETION FIFO
   a_fifo_level :
@@ -470,7 +594,7 @@ module htd_regs_checker
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      tag_matches_ghost[i] = (regs_slot_tag[i] == ghost_tag_q[i]);
+      tag_matches_ghost[i] = (ring_loader_slot_tag[i] == ghost_tag_q[i]);
     end
   end
 
@@ -562,11 +686,10 @@ module htd_regs_checker
   // verilator lint_off UNUSEDSIGNAL
   // Ports kept for a uniform checker interface.
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot, pushed_desc, loader_regs_finish, ctrl_regs_finish,
-                           output_regs_finish, read_status, push_word, loader_regs_unknown_packet,
-                           siso_regs_busy,
-                           ctrl_regs_half_done, push_fire, comp_push_valid, comp_push_ready,
-                           comp_pop_valid, comp_pop_ready, comp_pop_data};
+  assign unused_inputs = ^{apb_pprot, pushed_desc, loader_ring_event, loader_finish,
+                           ctrl_ring_finish, output_ring_finish, read_status, push_word,
+                           siso_regs_busy, ctrl_regs_half_done, push_fire, comp_push_valid,
+                           comp_push_ready, comp_pop_valid, comp_pop_ready, comp_pop_data};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
