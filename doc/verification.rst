@@ -29,7 +29,22 @@ it. These checks apply to every test:
   busy cycles over the same window (see below)
 
 A test runs with ``+seed=1`` unless the list gives a seed. The list is
-``dv/tb/tests.txt``.
+``dv/tb/tests.txt``. A test prints its first 25 errors, or as many as
+``+max_errors`` allows.
+
+Placement cycles
+~~~~~~~~~~~~~~~~
+
+The race tests take the cycle in which each input beat is placed from the
+cycles in which the beats are taken, by the rules of the input stream. A
+beat reaches the head of the input buffer in the cycle after it is taken, or
+in the cycle after the beat ahead of it leaves, and while a packet loads or
+is dropped it is placed there. A ``sop`` beat is placed on reaching the head
+when no load or drop is in progress, the expected job exists and a side is
+free, and one cycle later when it cuts a packet or ends a drop. The tests
+plan their aborts and pushes from a beat taken early in a load, assuming one
+beat per cycle from there, and report an error when the measured placement
+differs from the plan.
 
 SISO busy count
 ~~~~~~~~~~~~~~~
@@ -84,6 +99,16 @@ Registers
    * - ``reg_status_w1c``
      - Every sticky ``STATUS`` bit set and cleared one at a time, and
        ``COMP_AVAILABLE`` ignoring writes
+   * - ``reg_status_clear_at_set``
+     - A one-beat packet for no waiting job sets ``UNKNOWN_PACKET`` in U, the
+       cycle after its placement. A ``STATUS`` read swept from U - 3 to
+       U + 3 shows the bit from U + 1. A ``STATUS`` write clearing the bit,
+       swept over the same cycles, leaves it set up to a write in U.
+   * - ``reg_status_strobes``
+     - A ``STATUS`` write with each of the 16 strobe patterns, all four
+       sticky bits set before it and all or some of them written as 1. The
+       bits written as 1 clear only with ``apb_pstrb[0]``, no write returns
+       ``pslverr``, and ``irq`` follows with every sticky bit enabled.
    * - ``reg_irq``
      - ``irq`` for each ``STATUS`` cause, masked and enabled
    * - ``reg_stats``
@@ -307,18 +332,45 @@ Abort and reset
      - Abort written from two cycles before to four cycles after the cycle N
        that takes a later job's ``sop`` beat, with one and with two queued
        jobs skipped, aimed at the last of them. The beat is placed in N + 1,
-       which fails the first skipped job, and the second fails in N + 2. An
-       abort before its job's input error completes it ABORTED, and from that
-       cycle on the job completes INPUT_ERROR with ``ABORT_NO_MATCH``. ``irq``
-       rises two cycles after the first skipped job finishes, which for a
-       single job taken by the abort is the cycle after the write.
+       which fails the first skipped job in N + 2 and the second in N + 3.
+       An abort before its job's input error completes it ABORTED, and from
+       that cycle on the job completes INPUT_ERROR with ``ABORT_NO_MATCH``.
+       ``irq`` rises two cycles after the first skipped job finishes. A
+       single job taken by the abort finishes two cycles after the write, or
+       in N + 2 for a write in the placement cycle.
    * - ``abort_at_sop_cut``
      - Abort written from three cycles before to three cycles after the
-       ``sop`` beat that cuts a loading packet, with and without a later job
-       of the same tag. The job completes ABORTED up to the cycle of the
-       beat. From the next cycle on it completes INPUT_ERROR, and the abort
-       sets ``ABORT_NO_MATCH`` or aborts the later job, whose stale packet is
+       cycle N that takes the ``sop`` beat cutting a loading packet, with and
+       without a later job of the same tag. The cut is placed in N + 1 and
+       is the input error in N + 2. The job completes ABORTED up to a write
+       in N + 1. From N + 2 on it completes INPUT_ERROR, and the abort sets
+       ``ABORT_NO_MATCH`` or aborts the later job, whose stale packet is
        dropped with ``UNKNOWN_PACKET``. The new packet loads its job.
+   * - ``abort_sweep_input_error``
+     - Abort of a loading K=512 job swept from five cycles before to five
+       after the placement D of the beat that shows its input error, for an
+       early ``llr_tlast``, a tail beat without ``llr_tlast``, a tag change
+       and a ``sop`` beat inside the packet, alone and with a queued twin of
+       the same tag. Up to D the job completes ABORTED, in the cycle two
+       after the write or in D + 1 for a write in D. From D + 1 it completes
+       INPUT_ERROR in D + 1, and the abort sets ``ABORT_NO_MATCH`` or aborts
+       the twin. With the twin, a push of the tag lands three cycles after
+       the next job's last beat is placed, and it is rejected exactly when
+       the twin was aborted. With no twin, a push two cycles after the later
+       of D and the write is accepted. ``UNKNOWN_PACKET`` is set only by the twin's stale
+       packet and by the packet of a rejected push. The finish is checked on
+       ``irq`` and the next jobs decode exactly.
+   * - ``abort_sweep_later_tag``
+     - A later job's packet passes over two or three queued jobs, and an
+       abort of each of them in turn is swept from five cycles before to
+       five after the placement that shows its input error. With the ``sop``
+       beat placed in D, job j fails in D + 1 + j and the beat is placed
+       into the later job in D + n. An abort up to D + j completes job j
+       ABORTED and reserves its tag until the cycle after that placement.
+       The first job aborted before D - 1 finishes two cycles after the
+       write and is not passed over, so the rest comes a cycle earlier. A
+       push of the tag one or two cycles after the placement is rejected
+       only in the first of them and only when the job was aborted.
    * - ``abort_closed_job``
      - Aborts of a rejected job and second aborts of an aborted job, while
        their completions wait behind an older job. Each sets
@@ -339,6 +391,24 @@ Abort and reset
        by a job of the same K and a random job, which decode exactly.
    * - ``tag_reuse_after_abort``
      - Tag reservation after a queued abort, cleared both ways
+   * - ``tag_reserve_stale_sweep``
+     - A job aborted while queued behind a loading K=512 job is completed by
+       the loader, which reserves its tag from S, two cycles after the last
+       beat ahead is placed. Its stale packet follows with no gap and with a
+       gap of 12 cycles. A push of the tag swept from five cycles before S to
+       five after the end of the reservation, the cycle after the stale
+       ``sop`` beat is placed, is rejected in between. An accepted push that
+       is waiting when the stale beat is placed takes the stale packet, and
+       the job behind the aborted one completes INPUT_ERROR.
+   * - ``tag_reserve_one_beat``
+     - Two tags reserved by queued aborts, then a one-beat packet for the
+       expected job, placed in D. The job completes INPUT_ERROR in D + 1,
+       checked on ``irq``. A push of either tag swept from D - 5 to D + 6 is
+       rejected up to D + 1 and accepted from D + 2, and the other tag is
+       accepted afterwards. With an abort of the expected job in D, the job
+       completes ABORTED in D + 1 without ``ABORT_NO_MATCH``, and a push of
+       its own tag in D + 2 or D + 3 is accepted, because the beat was placed
+       into it.
    * - ``tag_reuse_two_aborts``
      - Two queued jobs with different tags aborted and both tags reused, with
        both stale packets first, with each stale packet followed by the new
@@ -470,7 +540,8 @@ CI and are marked (long).
      - ``frame_early_tlast``, ``frame_missing_tlast``, ``frame_tag_change``,
        ``frame_sop_inside``, ``frame_sop_ends_drop``, ``frame_later_job``,
        ``frame_unknown_tag``, ``frame_unknown_one_beat``,
-       ``frame_rejected_desc``, ``reg_status_w1c``
+       ``frame_rejected_desc``, ``reg_status_w1c``,
+       ``abort_sweep_input_error``
      - Malformed packets complete INPUT_ERROR with zero halves and no output.
        Packets for no waiting job and beats outside a packet set
        ``UNKNOWN_PACKET``. A ``sop`` beat ends a drop, and every later job
@@ -559,6 +630,7 @@ CI and are marked (long).
      - ``abort_queued``, ``abort_loading``, ``abort_loading_stream``,
        ``abort_loaded``, ``abort_decoding``, ``abort_half_boundary``,
        ``abort_output``, ``abort_no_match``, ``abort_at_sop_cut``,
+       ``abort_sweep_input_error``, ``abort_sweep_later_tag``,
        ``abort_at_last_write``, ``abort_next_at_take``, ``acq_abort_flush``
      - ABORTED in order with the halves completed, CRC fail and stop reason
        0, and no output. A half whose last write-back meets the abort counts
@@ -580,28 +652,38 @@ CI and are marked (long).
      - Abort, Where requests meet (interface), Half and job switch
        (microarchitecture)
      - ``abort_at_decision``, ``abort_at_decision_same_tag``,
-       ``abort_at_input_error``, ``abort_at_sop_cut``
+       ``abort_at_input_error``, ``abort_at_sop_cut``,
+       ``abort_sweep_input_error``, ``abort_sweep_later_tag``
      - The decision wins from its own cycle on, one cycle after the last
        write-back, and the abort then takes the next job of the tag or sets
        ``ABORT_NO_MATCH``. A later job's packet fails the skipped jobs one per
-       cycle from the placement of its ``sop`` beat, and an abort in the cycle
-       of a job's input error loses to it.
+       cycle from the cycle after the placement of its ``sop`` beat. An abort
+       in the cycle of the placement that shows a job's input error still
+       completes it ABORTED, and reserves its tag when the job placed no
+       beat. An abort in the cycle of the input error loses to it. Every
+       kind of input error is swept five cycles either side.
    * - Tags and tag reservation
      - Job flow, Descriptor validation, Where requests meet (interface)
      - ``tag_reuse_after_abort``, ``tag_reuse_two_aborts``, ``tag_duplicate``,
-       every test
+       ``tag_reserve_stale_sweep``, ``tag_reserve_one_beat``,
+       ``abort_sweep_input_error``, ``abort_sweep_later_tag``, every test
      - Completions and output packets carry their job's tag. A tag aborted
        while queued is rejected until its stale packet is dropped or a later
        job's packet loads. With two live jobs on one tag, packets and aborts
-       act on the older.
+       act on the older. Pushes swept across the reservation see it from the
+       cycle after the aborted job finishes to the cycle after the placement
+       that ends it, also when that placement is a one-beat packet.
    * - Register access
      - Registers (interface)
      - ``reg_id_config``, ``reg_strobes``, ``reg_pslverr``,
-       ``reg_status_w1c``, ``mixed_all_sizes``, ``reg_stats_on_entry``
+       ``reg_status_w1c``, ``reg_status_strobes``,
+       ``reg_status_clear_at_set``, ``mixed_all_sizes``,
+       ``reg_stats_on_entry``
      - ``ID`` and ``CONFIG`` values, byte strobes, zero reads of write-only
        registers, ignored address bits 1:0, every ``pslverr`` case with no
-       effect on ``STATUS``, ``LEVEL`` or the statistics, write-one-to-clear,
-       and ``apb_pready`` high in every cycle outside reset.
+       effect on ``STATUS``, ``LEVEL`` or the statistics, write-one-to-clear
+       only with ``apb_pstrb[0]``, a sticky bit set in the cycle of its clear
+       kept set, and ``apb_pready`` high in every cycle outside reset.
    * - Read-only registers
      - Registers (interface)
      - ``reg_readonly_writes``, ``reg_pslverr``
@@ -662,15 +744,25 @@ Some behaviour has no top-level test that checks it:
 - The same-cycle rules of "Where requests meet" in the interface
   specification are forced in the registers unit testbench
   (``dv/units/regs``). At the top level the tests reach the CRC and agreement
-  stop after one half, a beat with an abort in one cycle, and an abort in the
-  cycle of a last-half decision, of an input error or of the cut of a packet
-  by a ``sop`` beat (``abort_at_decision``, ``abort_at_input_error``,
-  ``abort_at_sop_cut``).
-- ``abort_at_input_error`` places the ``sop`` beat of a later job's packet
-  with an empty input buffer and a free channel buffer side, where it is
-  placed in the cycle after it is taken. A ``sop`` beat that waits for a side
-  is placed when the decoder frees one, which no port shows, so no test pins
-  an abort against that placement.
+  stop after one half, a beat with an abort in one cycle, an abort in the
+  cycle of a last-half decision, of an input error, of the placement that
+  shows an input error or of the cut of a packet by a ``sop`` beat, a push
+  in the cycle in which a reservation starts or ends, and a ``STATUS`` clear
+  in the cycle that sets ``UNKNOWN_PACKET`` (``abort_at_decision``,
+  ``abort_at_input_error``, ``abort_at_sop_cut``,
+  ``abort_sweep_input_error``, ``abort_sweep_later_tag``,
+  ``tag_reserve_stale_sweep``, ``tag_reserve_one_beat``,
+  ``reg_status_clear_at_set``).
+- The tests that pin an abort or a push against a placement place the
+  ``sop`` beat with an empty input buffer and a free channel buffer side,
+  where it is placed in the cycle after it is taken. A ``sop`` beat that
+  waits for a side is placed when the decoder frees one, which no port
+  shows, so no test pins an abort against that placement.
+- The finish of a job that an abort takes at the placement showing its
+  input error, or later in a pass over queued jobs, is not shown at a port
+  when an older completion is still waiting. The sweeps check it on ``irq``
+  for the first job to finish only, and the later ones through their
+  statuses, the order of the completions and the pushes of their tags.
 - The two-half job of ``stat_clear_at_completion`` finishes after the CRC
   second pass, which no port shows, so its entry into the FIFO is taken from
   ``irq`` alone. The finish of a job aborted while loaded or decoding is not

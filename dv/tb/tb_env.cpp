@@ -20,7 +20,6 @@ namespace {
 Env* active_env = nullptr;
 
 constexpr int kPollInterval = 6;
-constexpr int kMaxErrorsPrinted = 25;
 
 // The clear and the read of a statistic land within this many cycles of the APB access.
 constexpr uint64_t kStatEdge = 2;
@@ -136,6 +135,7 @@ Env::Env(int argc, char** argv) {
   dut_ = new Vhtd_turbo_decoder{context_};
   active_env = this;
   verbose_ = has_plusarg("verbose");
+  max_errors_printed_ = int(plusarg_int("max_errors", 25));
 #ifdef HTD_TB_NETLIST
   // The flat netlist has no units to bind the monitors into, so the port checks decide alone.
   monitor_enabled_ = false;
@@ -219,8 +219,8 @@ void Env::error(const std::string& message) {
   std::ostringstream text;
   text << "cycle " << cycle_ << ": " << message;
   if (first_error_.empty()) first_error_ = text.str();
-  if (error_count_ <= kMaxErrorsPrinted) std::printf("  error: %s\n", text.str().c_str());
-  if (error_count_ == kMaxErrorsPrinted + 1) std::printf("  error: further errors not printed\n");
+  if (error_count_ <= max_errors_printed_) std::printf("  error: %s\n", text.str().c_str());
+  if (error_count_ == max_errors_printed_ + 1) std::printf("  error: further errors not printed\n");
 }
 
 void Env::check(bool condition, const std::string& message) {
@@ -648,6 +648,8 @@ void Env::on_completion(uint32_t word, bool read_error) {
   if (seen.tag != (job->desc.tag & 0xFF) || seen.status != job->expect_status) {
     error(who + ": completion " + seen.str() + ", expected tag " + std::to_string(job->desc.tag) +
           " status " + status_name(job->expect_status));
+    // An OK completion owns the next hard packet even when unexpected, so later jobs keep theirs.
+    if (seen.status == JOB_OK && !unmatched_packets_.empty()) unmatched_packets_.pop_front();
     return;
   }
 
@@ -923,10 +925,7 @@ LlrPacket Env::build_packet(const JobData& job, bool junk_padding) {
   return packet;
 }
 
-void Env::push(const JobPtr& job, bool expect_slot_full) {
-  // keep a slot free unless the test fills them on purpose
-  if (!expect_slot_full && polling_) wait_slots_below(kSlots);
-  const Descriptor& desc = job->desc;
+void Env::stage(const Descriptor& desc) {
   const uint32_t k_word = uint32_t(desc.k) & 0x1FFF;
   const uint32_t f_word = desc.f_word();
   const uint32_t crc_word = desc.crc_poly & 0xFFFFFF;
@@ -937,6 +936,13 @@ void Env::push(const JobPtr& job, bool expect_slot_full) {
   staged_f_ = f_word;
   staged_crc_ = crc_word;
   staged_valid_ = true;
+}
+
+void Env::push(const JobPtr& job, bool expect_slot_full) {
+  // keep a slot free unless the test fills them on purpose
+  if (!expect_slot_full && polling_) wait_slots_below(kSlots);
+  const Descriptor& desc = job->desc;
+  stage(desc);
 
   if (!expect_slot_full) expected_.push_back(job);
   const ApbResult result = apb_write(REG_DESC_PUSH, desc.push_word());
@@ -950,6 +956,27 @@ void Env::push(const JobPtr& job, bool expect_slot_full) {
     }
   }
   job->pushed = !result.error;
+}
+
+// The write lands three cycles after the post when the APB is idle, so a test can place it in a
+// chosen cycle. A staging write posted in between would change the pushed descriptor.
+void Env::post_push(const JobPtr& job, std::function<void(const ApbResult&)> done) {
+  const Descriptor& desc = job->desc;
+  if (!staged_valid_ || staged_k_ != (uint32_t(desc.k) & 0x1FFF) || staged_f_ != desc.f_word() ||
+      staged_crc_ != (desc.crc_poly & 0xFFFFFF)) {
+    throw TestFailure("push of job " + std::to_string(job->id) + " posted without its staging");
+  }
+  expected_.push_back(job);
+  apb_post(true, REG_DESC_PUSH, desc.push_word(), 0xF, [this, job, done](const ApbResult& r) {
+    if (r.error) {
+      error("push of job " + std::to_string(job->id) + " (tag " + std::to_string(job->desc.tag) +
+            ") returned pslverr");
+      auto it = std::find(expected_.begin(), expected_.end(), job);
+      if (it != expected_.end()) expected_.erase(it);
+    }
+    job->pushed = !r.error;
+    if (done) done(r);
+  });
 }
 
 void Env::send_packet(const JobPtr& job) {

@@ -259,6 +259,9 @@ class Env {
   void run_model(JobData& job);
   LlrPacket build_packet(const JobData& job, bool junk_padding);
   void push(const JobPtr& job, bool expect_slot_full = false);  // descriptor only
+  void stage(const Descriptor& desc);  // DESC_K, DESC_F and DESC_CRC as the push needs them
+  void post_push(const JobPtr& job,
+                 std::function<void(const ApbResult&)> done = nullptr);  // staged already
   void send_packet(const JobPtr& job);                          // queue its packet
   void send_beats(const LlrPacket& beats, const JobPtr& owner = nullptr);
   void submit(const JobPtr& job) {
@@ -379,6 +382,7 @@ class Env {
   uint64_t cycle_ = 0;
   uint64_t watchdog_ = 0;
   int error_count_ = 0;
+  int max_errors_printed_ = 25;
   std::string first_error_;
   std::function<void()> hook_;
   bool in_hook_ = false;

@@ -268,12 +268,12 @@ HTD_TEST(abort_at_last_write, 200000) {
 
 // The packet of a later job fails the queued jobs before it with INPUT_ERROR while an abort of the
 // last of them is written around the same cycle. With an empty input buffer the sop beat taken in
-// cycle N is placed in N + 1, which fails the first skipped job there and each further one a cycle
-// later. An abort whose access cycle is before the input error of its job takes the job, which
-// finishes ABORTED in the cycle after the write, or when the loader reaches it if that is later.
-// From the cycle of the input error on, the abort finds no open job and sets ABORT_NO_MATCH. The
-// first completion enters the FIFO the cycle after its job finishes, and irq shows it a cycle
-// later again.
+// cycle N is placed in N + 1, which fails the first skipped job in N + 2 and each further one a
+// cycle later. An abort whose access cycle is before the input error of its job takes the job. A
+// lone skipped job then finishes ABORTED two cycles after the write, or in N + 2 for a write in
+// the placement cycle, and a second one finishes in its own input error cycle. From the cycle of
+// the input error on, the abort finds no open job and sets ABORT_NO_MATCH. The first completion
+// enters the FIFO the cycle after its job finishes, and irq shows it a cycle later again.
 HTD_TEST(abort_at_input_error, 300000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
@@ -331,10 +331,10 @@ HTD_TEST(abort_at_input_error, 300000) {
       // expected finish cycles from the sop beat and the abort
       const long offset = long(abort_cycle) - long(sop_cycle);
       const uint64_t placed = sop_cycle + 1;
-      const uint64_t target_error = placed + uint64_t(skipped_count - 1);
+      const uint64_t target_error = placed + uint64_t(skipped_count);
       const bool abort_wins = abort_cycle < target_error;
       const uint64_t first_finish =
-          skipped_count == 1 && abort_wins ? abort_cycle + 1 : placed;
+          skipped_count == 1 && abort_wins ? std::min(abort_cycle + 2, placed + 1) : placed + 1;
       for (const JobPtr& job : skipped) expect_input_error(job);
       if (abort_wins) expect_abort(target, false);
       swept.insert({skipped_count, offset});
@@ -548,10 +548,11 @@ SopCutPoint abort_at_cut(Env& env, const JobPtr& cut, const std::vector<JobPtr>&
 }  // namespace
 
 // A sop beat cuts the packet of a loading job while an abort of that job is written from three
-// cycles before to three cycles after the beat. The cut falls in the cycle after the beat, so the
-// job completes ABORTED up to the cycle of the beat and INPUT_ERROR from the next one on. Alone,
-// the abort then sets ABORT_NO_MATCH. With a later queued job of the same tag, the abort takes
-// that job instead, and its packet is dropped as stale. The new packet loads its own job.
+// cycles before to three cycles after the beat is taken in N. The beat reaches the head and is
+// placed as the cut in N + 1, which is the job's input error in N + 2, so the job completes
+// ABORTED up to an abort in N + 1 and INPUT_ERROR from N + 2 on. Alone, the abort then sets
+// ABORT_NO_MATCH. With a later queued job of the same tag, the abort takes that job instead, and
+// its packet is dropped as stale. The new packet loads its own job.
 HTD_TEST(abort_at_sop_cut, 300000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
@@ -585,7 +586,7 @@ HTD_TEST(abort_at_sop_cut, 300000) {
         env.error("tag " + std::to_string(tag) + ": the twin's packet started before the abort");
       }
 
-      const bool cut_wins = offset >= 1;
+      const bool cut_wins = offset >= 2;
       if (cut_wins) {
         expect_input_error(cut);
         if (twin) expect_abort(twin, false);
@@ -614,7 +615,7 @@ HTD_TEST(abort_at_sop_cut, 300000) {
       tag += 3;
     }
 
-    // the sweep must hold the cycle of the beat and the cut cycle after it
+    // the sweep must hold the cut and the input error after it
     for (long offset = kFirstOffset; offset <= kLastOffset; ++offset) {
       if (!offsets.count(offset)) {
         env.error(std::string(with_twin ? "with" : "without") +

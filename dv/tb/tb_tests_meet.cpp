@@ -1,0 +1,865 @@
+#include <algorithm>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "tb_tests.h"
+
+namespace tb {
+namespace {
+
+constexpr uint64_t kApbLatency = 3;   // posted write to its access cycle on an idle APB
+constexpr uint64_t kSendLatency = 2;  // queued beat to the cycle it is taken
+constexpr long kSweep = 5;            // cycles swept on each side of a meet
+constexpr int kStrayTag = 255;        // carried by no job
+constexpr size_t kAnchorBeat = 6;     // from here on a loading packet is taken one beat per cycle
+
+// TRIAL TIMELINE
+
+// Runs planned steps from the per-cycle hook and records the cycle in which every input beat is
+// taken and the first cycle with irq high. A planned write that misses its cycle ends the test,
+// because every expectation of the trial hangs on it.
+class Timeline {
+ public:
+  explicit Timeline(Env& env) : env_(env), start_beats_(env.beats_accepted()) {
+    if (env_.irq()) throw TestFailure("irq high at the start of a trial");
+    env_.set_hook([this] { tick(); });
+  }
+  ~Timeline() { env_.set_hook(nullptr); }
+  Timeline(const Timeline&) = delete;
+  Timeline& operator=(const Timeline&) = delete;
+
+  void at(uint64_t cycle, std::function<void()> step) {
+    if (cycle <= env_.cycle()) {
+      throw TestFailure("step planned for cycle " + std::to_string(cycle) + " at cycle " +
+                        std::to_string(env_.cycle()));
+    }
+    steps_.emplace(cycle, std::move(step));
+  }
+
+  // The first queued beat is taken in `cycle` while llr_tready is high.
+  void send_at(uint64_t cycle, std::function<void()> send) {
+    at(cycle - kSendLatency, std::move(send));
+  }
+
+  void on_take(size_t beat, std::function<void(uint64_t)> step) {
+    take_steps_.emplace(beat, std::move(step));
+  }
+
+  void write_at(uint64_t cycle, uint32_t address, uint32_t data, const std::string& what) {
+    ++open_;
+    at(cycle - kApbLatency, [this, cycle, address, data, what] {
+      env_.apb_post(true, address, data, 0xF,
+                    [this, cycle, what](const Env::ApbResult& r) { landed(cycle, r, what); });
+    });
+  }
+
+  void push_at(uint64_t cycle, const JobPtr& job, const std::string& what) {
+    ++open_;
+    at(cycle - kApbLatency, [this, cycle, job, what] {
+      env_.post_push(job, [this, cycle, what](const Env::ApbResult& r) { landed(cycle, r, what); });
+    });
+  }
+
+  void run(const std::function<bool()>& done) {
+    env_.run_until([&] { return steps_.empty() && take_steps_.empty() && open_ == 0 && done(); },
+                   50000, "the planned steps of the trial");
+  }
+
+  const std::vector<uint64_t>& takes() const { return takes_; }
+  uint64_t irq_rise() const { return irq_rise_; }
+
+ private:
+  void tick() {
+    while (env_.beats_accepted() - start_beats_ > takes_.size()) {
+      takes_.push_back(env_.cycle());
+      auto found = take_steps_.find(takes_.size() - 1);
+      if (found != take_steps_.end()) {
+        auto step = std::move(found->second);
+        take_steps_.erase(found);
+        step(env_.cycle());
+      }
+    }
+    if (irq_rise_ == 0 && env_.irq()) irq_rise_ = env_.cycle();
+    while (!steps_.empty() && steps_.begin()->first <= env_.cycle()) {
+      auto step = std::move(steps_.begin()->second);
+      steps_.erase(steps_.begin());
+      step();
+    }
+  }
+
+  void landed(uint64_t cycle, const Env::ApbResult& result, const std::string& what) {
+    --open_;
+    if (result.error) env_.error(what + " returned pslverr");
+    if (result.cycle != cycle) {
+      throw TestFailure(what + " landed in cycle " + std::to_string(result.cycle) + " instead of " +
+                        std::to_string(cycle));
+    }
+  }
+
+  Env& env_;
+  uint64_t start_beats_;
+  std::multimap<uint64_t, std::function<void()>> steps_;
+  std::map<size_t, std::function<void(uint64_t)>> take_steps_;
+  int open_ = 0;
+  std::vector<uint64_t> takes_;
+  uint64_t irq_rise_ = 0;
+};
+
+// SMALL STEPS
+
+int next_tag(int& counter) { return counter++ % 250; }
+
+JobPtr k40_job(Env& env, int tag) {
+  Descriptor desc = make_desc(env, 40, tag);
+  desc.iter_m1 = 0;
+  return awgn_job(env, desc, 2.0);
+}
+
+JobPtr k512_job(Env& env, int tag) {
+  Descriptor desc = make_desc(env, 512, tag);
+  desc.iter_m1 = 0;
+  return awgn_job(env, desc, 1.0);
+}
+
+// Every completion read, polling off, the APB idle and irq settled after the last pop
+void settle(Env& env) {
+  env.set_polling(true);
+  env.drain();
+  env.set_polling(false);
+  env.run_until([&env] { return env.apb_idle(); }, 200, "an idle APB");
+  env.run(4);
+}
+
+uint32_t take_sticky(Env& env) {
+  const uint32_t sticky = env.apb_read_expect(REG_STATUS) & 0xF;
+  if (sticky) env.apb_write_expect(REG_STATUS, sticky, false);
+  return sticky;
+}
+
+std::string sticky_text(uint32_t sticky) {
+  std::string text;
+  if (sticky & STATUS_SLOT_FULL) text += " SLOT_FULL";
+  if (sticky & STATUS_COMP_EMPTY) text += " COMP_EMPTY";
+  if (sticky & STATUS_UNKNOWN_PACKET) text += " UNKNOWN_PACKET";
+  if (sticky & STATUS_ABORT_NO_MATCH) text += " ABORT_NO_MATCH";
+  return text.empty() ? " none" : text;
+}
+
+void check_sticky(Env& env, const std::string& where, const char* when, uint32_t expected) {
+  const uint32_t seen = take_sticky(env);
+  if (seen != expected) {
+    env.error(where + "sticky bits " + when + ":" + sticky_text(seen) + ", expected" +
+              sticky_text(expected));
+  }
+}
+
+// Input beats drained, and the last of them placed and acted on
+void wait_input(Env& env) {
+  env.run_until([&env] { return env.input_idle(); }, 50000, "the queued input beats");
+  env.run(8);
+}
+
+void check_irq(Env& env, const std::string& where, const Timeline& timeline, uint64_t finish) {
+  if (timeline.irq_rise() != finish + 2) {
+    env.error(where + "irq rose in cycle " + std::to_string(timeline.irq_rise()) +
+              ", expected " + std::to_string(finish + 2) + " from the first finish in cycle " +
+              std::to_string(finish));
+  }
+}
+
+struct Named {
+  const char* name;
+  JobPtr job;
+};
+
+std::string check_statuses(Env& env, const std::string& where, const std::vector<Named>& jobs) {
+  std::string text;
+  for (const Named& named : jobs) {
+    if (!named.job) continue;
+    const JobData& job = *named.job;
+    const char* seen = job.completed ? status_name(job.completion.status) : "none";
+    text += std::string(text.empty() ? "" : ", ") + named.name + " " + seen;
+    if (!job.completed || job.completion.status != job.expect_status) {
+      env.error(where + named.name + " (tag " + std::to_string(job.desc.tag) + ") completed " +
+                seen + ", expected " + status_name(job.expect_status));
+    }
+  }
+  return text;
+}
+
+// A probe keeps may_decode even when it is expected REJECTED, so that a wrongly accepted probe
+// shows as one wrong completion rather than as write-backs of no job.
+void expect_probe(const JobPtr& job, bool refused) {
+  job->expect_status = refused ? JOB_REJECTED : JOB_OK;
+  job->may_decode = true;
+}
+
+void expect_status(const JobPtr& job, int status) {
+  switch (status) {
+    case JOB_OK:
+      job->expect_status = JOB_OK;
+      job->may_decode = true;
+      break;
+    case JOB_ABORTED: expect_abort(job, false); break;
+    case JOB_INPUT_ERROR: expect_input_error(job); break;
+    default:
+      job->expect_status = JOB_REJECTED;
+      job->may_decode = false;
+      break;
+  }
+}
+
+// A beat reaches the head of the input buffer in the cycle after it is taken, or in the cycle
+// after the beat ahead of it leaves, and while a packet loads or is dropped it is placed there.
+uint64_t head_cycle(const std::vector<uint64_t>& takes, size_t beat, uint64_t ahead_placed) {
+  return std::max(takes[beat] + 1, ahead_placed + 1);
+}
+
+void check_sweep(Env& env, const std::string& what, const std::set<long>& offsets, long low,
+                 long high) {
+  for (long offset = low; offset <= high; ++offset) {
+    if (!offsets.count(offset)) {
+      env.error(what + ": no trial at offset " + std::to_string(offset));
+      return;
+    }
+  }
+}
+
+// ABORT ACROSS AN INPUT ERROR
+
+enum Fault { FAULT_EARLY_LAST, FAULT_MISSING_LAST, FAULT_TAG_CHANGE, FAULT_SOP_INSIDE, FAULT_COUNT };
+const char* const kFaultNames[FAULT_COUNT] = {"early llr_tlast", "missing llr_tlast", "tag change",
+                                              "sop inside"};
+
+constexpr size_t kFaultBeat = 20;
+
+struct FaultyStream {
+  LlrPacket beats;   // up to the next packet
+  size_t error = 0;  // beat whose placement shows the error, the next sop for a cut
+};
+
+FaultyStream faulty_stream(Env& env, const JobPtr& job, Fault fault) {
+  FaultyStream stream;
+  PacketCut cut;
+  stream.error = kFaultBeat;
+  switch (fault) {
+    case FAULT_EARLY_LAST: cut.beats = int(kFaultBeat) + 1; break;
+    case FAULT_MISSING_LAST:
+      cut.repeats = 2;
+      stream.error = size_t(packet_beats(job->desc) - 1);
+      break;
+    case FAULT_TAG_CHANGE:
+      cut.tag_from = int(kFaultBeat);
+      cut.tag = kStrayTag;
+      break;
+    default:
+      cut.beats = int(kFaultBeat);
+      cut.last = false;
+      break;
+  }
+  stream.beats = cut_packet(env, job, cut);
+  return stream;
+}
+
+struct FaultSweep {
+  std::set<long> offsets[FAULT_COUNT][2];
+};
+
+// The faulty job loads a K=512 packet that shows its error in the placement of beat `error` in
+// cycle D, and the next job's packet follows without a gap. An abort of the faulty job in access
+// cycle A completes it ABORTED up to A = D, in cycle A + 2 or, at A = D, in D + 1. From A = D + 1
+// on the input error in D + 1 wins, and the abort takes the queued twin of the same tag or sets
+// ABORT_NO_MATCH. The faulty job placed beats, so no outcome reserves its tag. The aborted twin is
+// completed when the loader reaches it after the next job's last beat (Tn), and its tag is
+// reserved from Tn + 2 until its stale packet is dropped, so a push of the tag in Tn + 3 is
+// rejected exactly when the twin was aborted.
+void fault_trial(Env& env, Fault fault, bool with_twin, long offset, int& tag, FaultSweep& sweep) {
+  const JobPtr faulty = k512_job(env, next_tag(tag));
+  faulty->abort_sent = true;
+  const int fault_tag = faulty->desc.tag;
+  const JobPtr next = k40_job(env, next_tag(tag));
+  const JobPtr twin = with_twin ? k40_job(env, fault_tag) : nullptr;
+  const JobPtr after = k40_job(env, next_tag(tag));
+  const JobPtr probe = k40_job(env, fault_tag);
+  for (const JobPtr& job : {faulty, next, twin, after}) {
+    if (job) env.push(job);
+  }
+  env.stage(probe->desc);
+
+  const FaultyStream stream = faulty_stream(env, faulty, fault);
+  const size_t next_sop = stream.beats.size();
+  const size_t next_tail = next_sop + size_t(packet_beats(next->desc)) - 1;
+  const bool cut = fault == FAULT_SOP_INSIDE;
+
+  // planned steps
+  Timeline timeline(env);
+  uint64_t planned_error = 0;
+  uint64_t abort_cycle = 0;
+  uint64_t probe_cycle = 0;
+  std::vector<uint64_t> placed;
+  timeline.send_at(env.cycle() + 8, [&] {
+    env.send_beats(stream.beats);
+    env.send_packet(next);
+  });
+  timeline.on_take(kAnchorBeat, [&](uint64_t cycle) {
+    planned_error = cycle + (stream.error - kAnchorBeat) + 1;
+    abort_cycle = uint64_t(long(planned_error) + offset);
+    timeline.write_at(abort_cycle, REG_ABORT, uint32_t(fault_tag), "ABORT write");
+    if (!twin) {
+      probe_cycle = std::max(planned_error, abort_cycle) + 2;
+      timeline.push_at(probe_cycle, probe, "push of the faulty job's tag");
+    }
+  });
+  timeline.on_take(next_tail, [&](uint64_t) {
+    const std::vector<uint64_t>& takes = timeline.takes();
+    placed.assign(takes.size(), 0);
+    placed[0] = takes[0] + 1;
+    for (size_t beat = 1; beat < takes.size(); ++beat) {
+      placed[beat] = head_cycle(takes, beat, placed[beat - 1]);
+      if (cut && beat == next_sop) ++placed[beat];  // a cutting sop waits a cycle at the head
+    }
+    if (twin) {
+      probe_cycle = placed[next_tail] + 3;
+      timeline.push_at(probe_cycle, probe, "push of the twin's tag");
+    }
+  });
+  timeline.run([&] { return timeline.irq_rise() != 0; });
+
+  // expected outcome
+  const uint64_t error_placed = cut ? placed[next_sop] - 1 : placed[stream.error];
+  const long actual = long(abort_cycle) - long(error_placed);
+  sweep.offsets[fault][with_twin].insert(actual);
+  const std::string where = std::string(kFaultNames[fault]) + (twin ? " with a twin" : "") +
+                            ", error placed in cycle " + std::to_string(error_placed) +
+                            ", abort at " + (actual < 0 ? "" : "+") + std::to_string(actual) + ": ";
+  if (error_placed != planned_error) {
+    env.error(where + "the error beat was placed in cycle " + std::to_string(error_placed) +
+              ", planned for " + std::to_string(planned_error) +
+              " from one beat per cycle while the packet loads");
+  }
+  const bool abort_takes_faulty = actual <= 0;
+  expect_status(faulty, abort_takes_faulty ? JOB_ABORTED : JOB_INPUT_ERROR);
+  if (twin) expect_status(twin, abort_takes_faulty ? JOB_OK : JOB_ABORTED);
+  const bool probe_refused = twin && !abort_takes_faulty;
+  expect_probe(probe, probe_refused);
+  check_irq(env, where, timeline, std::min(abort_cycle + 2, error_placed + 1));
+
+  // rest of the stream
+  const JobPtr closer = k40_job(env, next_tag(tag));
+  env.push(closer);
+  if (twin) env.send_packet(twin);
+  env.send_packet(after);
+  wait_input(env);
+  const uint32_t first_sticky = twin ? (abort_takes_faulty ? 0 : STATUS_UNKNOWN_PACKET)
+                                     : (abort_takes_faulty ? 0 : STATUS_ABORT_NO_MATCH);
+  check_sticky(env, where, "after the stale packet", first_sticky);
+  env.send_packet(probe);
+  env.send_packet(closer);
+  settle(env);
+  check_sticky(env, where, "after the probe's packet", probe_refused ? STATUS_UNKNOWN_PACKET : 0);
+  const std::string outcome = check_statuses(
+      env, where, {{"faulty", faulty}, {"next", next}, {"twin", twin}, {"after", after},
+                   {"probe", probe}, {"closer", closer}});
+  env.note(where + outcome + ", probe pushed in cycle " + std::to_string(probe_cycle));
+}
+
+}  // namespace
+
+// An abort of a loading job is swept from five cycles before to five after the placement of the
+// beat that shows its input error, for every kind of input error, alone and with a queued twin
+// of the same tag. The jobs behind decode exactly.
+HTD_TEST(abort_sweep_input_error, 1500000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_input_gaps(0.0);
+  env.set_output_ready(1.0);
+  env.apb_write_expect(REG_IRQ_ENABLE, STATUS_COMP_AVAILABLE, false);
+  int tag = 0;
+  FaultSweep sweep;
+  for (int fault = 0; fault < FAULT_COUNT; ++fault) {
+    for (int twin = 0; twin < 2; ++twin) {
+      for (long offset = -kSweep; offset <= kSweep; ++offset) {
+        settle(env);
+        fault_trial(env, Fault(fault), twin == 1, offset, tag, sweep);
+      }
+      check_sweep(env, std::string(kFaultNames[fault]) + (twin ? " with a twin" : ""),
+                  sweep.offsets[fault][twin], -kSweep, kSweep);
+    }
+  }
+  env.set_polling(true);
+  env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
+  good_jobs(env, 2, 200);
+  env.finish();
+}
+
+namespace {
+
+// ABORT ACROSS A LATER JOB'S PLACEMENT
+
+// Queued jobs J0 to Jn-1 wait for input and the packet of the later job L arrives. Its sop beat
+// is taken in N and placed in D = N + 1, which completes Jj with INPUT_ERROR in D + 1 + j and
+// places the beat into L in D + n. An abort of Jt in access cycle A completes it ABORTED up to
+// A = D + t, and then its tag is reserved from its finish until the cycle after L's placement.
+// J0 aborted before D - 1 finishes in A + 2 and is not passed over, so every later step comes a
+// cycle earlier. The probe push of Jt's tag lands one or two cycles after L's placement, or two
+// after the abort if that is later.
+void later_tag_trial(Env& env, int count, int target, long offset, uint64_t probe_delay, int& tag,
+                     std::set<long>& offsets) {
+  std::vector<JobPtr> queued;
+  for (int i = 0; i < count; ++i) {
+    queued.push_back(k40_job(env, next_tag(tag)));
+    env.push(queued.back());
+  }
+  const JobPtr later = k40_job(env, next_tag(tag));
+  env.push(later);
+  const JobPtr victim = queued[size_t(target)];
+  victim->abort_sent = true;
+  const JobPtr probe = k40_job(env, victim->desc.tag);
+  env.stage(probe->desc);
+
+  // planned steps
+  Timeline timeline(env);
+  const uint64_t sop_taken = env.cycle() + 12;
+  const uint64_t sop_placed = sop_taken + 1;
+  const uint64_t abort_cycle = uint64_t(long(sop_placed) + target + offset);
+  const bool aborted = abort_cycle <= sop_placed + uint64_t(target);
+  const bool early = target == 0 && abort_cycle + 2 <= sop_placed;
+  const uint64_t later_placed = sop_placed + uint64_t(count) - (early ? 1 : 0);
+  const uint64_t probe_cycle = std::max(later_placed + probe_delay, abort_cycle + 2);
+  timeline.send_at(sop_taken, [&] { env.send_packet(later); });
+  timeline.write_at(abort_cycle, REG_ABORT, uint32_t(victim->desc.tag), "ABORT write");
+  timeline.push_at(probe_cycle, probe, "push of the victim's tag");
+  timeline.run([&] { return timeline.irq_rise() != 0; });
+  if (timeline.takes().empty() || timeline.takes()[0] != sop_taken) {
+    throw TestFailure("sop beat of the later job taken in cycle " +
+                      std::to_string(timeline.takes().empty() ? 0 : timeline.takes()[0]) +
+                      ", planned for " + std::to_string(sop_taken) + " with llr_tready high");
+  }
+  offsets.insert(offset);
+
+  // expected outcome
+  const std::string where = std::to_string(count) + " passed over, abort of J" +
+                            std::to_string(target) + " at D" + (offset + target < 0 ? "" : "+") +
+                            std::to_string(offset + target) + ", probe at L+" +
+                            std::to_string(long(probe_cycle) - long(later_placed)) + ": ";
+  for (const JobPtr& job : queued) expect_status(job, JOB_INPUT_ERROR);
+  if (aborted) expect_status(victim, JOB_ABORTED);
+  const bool probe_refused = aborted && probe_cycle <= later_placed + 1;
+  expect_probe(probe, probe_refused);
+  const uint64_t first_finish =
+      target == 0 && aborted ? std::min(abort_cycle + 2, sop_placed + 1) : sop_placed + 1;
+  check_irq(env, where, timeline, first_finish);
+
+  // rest of the stream
+  const JobPtr closer = k40_job(env, next_tag(tag));
+  env.push(closer);
+  wait_input(env);
+  check_sticky(env, where, "after the placement", aborted ? 0 : STATUS_ABORT_NO_MATCH);
+  env.send_packet(probe);
+  env.send_packet(closer);
+  settle(env);
+  check_sticky(env, where, "after the probe's packet", probe_refused ? STATUS_UNKNOWN_PACKET : 0);
+  std::vector<Named> named;
+  static const char* const kNames[] = {"J0", "J1", "J2"};
+  for (int i = 0; i < count; ++i) named.push_back({kNames[i], queued[size_t(i)]});
+  named.push_back({"later", later});
+  named.push_back({"probe", probe});
+  named.push_back({"closer", closer});
+  env.note(where + check_statuses(env, where, named));
+}
+
+}  // namespace
+
+// A later job's packet passes over two or three queued jobs while an abort of each of them in
+// turn is swept from five cycles before to five after the placement that shows its input error.
+HTD_TEST(abort_sweep_later_tag, 1500000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_input_gaps(0.0);
+  env.set_output_ready(1.0);
+  env.apb_write_expect(REG_IRQ_ENABLE, STATUS_COMP_AVAILABLE, false);
+  int tag = 0;
+  for (int count = 2; count <= 3; ++count) {
+    for (int target = 0; target < count; ++target) {
+      std::set<long> offsets;
+      for (long offset = -kSweep; offset <= kSweep; ++offset) {
+        for (uint64_t probe_delay = 1; probe_delay <= 2; ++probe_delay) {
+          settle(env);
+          later_tag_trial(env, count, target, offset, probe_delay, tag, offsets);
+        }
+      }
+      check_sweep(env, std::to_string(count) + " passed over, target J" + std::to_string(target),
+                  offsets, -kSweep, kSweep);
+    }
+  }
+  env.set_polling(true);
+  env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
+  good_jobs(env, 2, 200);
+  env.finish();
+}
+
+namespace {
+
+// STALE PACKET OF A QUEUED ABORT
+
+// The job `aborted` is aborted while queued behind the loading job `ahead`, whose last beat is
+// placed in T. The loader reaches it in T + 1, so it finishes ABORTED in S = T + 2 and its tag is
+// reserved from S. Its stale packet follows with a gap of `gap` cycles, and its sop beat is
+// placed in D, not before T + 2. With no waiting job of the tag the packet is dropped, which sets
+// UNKNOWN_PACKET and ends the reservation in D + 1. A push of the tag in P is rejected for
+// S < P <= D + 1. An accepted push that waits from P + 1 <= D takes the stale packet instead, and
+// the job `behind` is then passed over with INPUT_ERROR. The pushed job carries the aborted job's
+// data, so it decodes exactly whichever packet it takes.
+void stale_trial(Env& env, uint64_t gap, long push_offset, int& tag, std::set<long>& from_finish,
+                 std::set<long>& from_drop) {
+  const JobPtr ahead = k512_job(env, next_tag(tag));
+  const JobPtr aborted = k40_job(env, next_tag(tag));
+  const JobPtr behind = k40_job(env, next_tag(tag));
+  env.push(ahead);
+  env.push(aborted);
+  env.push(behind);
+  expect_status(aborted, JOB_ABORTED);
+  env.abort(aborted->desc.tag);
+  const JobPtr reuse = env.make_job_custom(aborted->desc, aborted->bits, aborted->sys,
+                                           aborted->par1, aborted->par2, aborted->tail);
+  env.stage(reuse->desc);
+  const LlrPacket stale = env.build_packet(*aborted, true);
+  const size_t ahead_beats = size_t(packet_beats(ahead->desc));
+
+  // planned steps
+  Timeline timeline(env);
+  uint64_t planned_done = 0;
+  uint64_t push_cycle = 0;
+  timeline.send_at(env.cycle() + 8, [&] {
+    env.send_packet(ahead);
+    if (gap == 0) env.send_beats(stale);
+  });
+  timeline.on_take(kAnchorBeat, [&](uint64_t cycle) {
+    planned_done = cycle + (ahead_beats - 1 - kAnchorBeat) + 1;
+    push_cycle = uint64_t(long(planned_done) + push_offset);
+    timeline.push_at(push_cycle, reuse, "push of the aborted tag");
+    if (gap > 0) timeline.send_at(planned_done + gap, [&] { env.send_beats(stale); });
+  });
+  timeline.run([&] { return timeline.takes().size() > ahead_beats; });
+
+  // expected outcome
+  const std::vector<uint64_t>& takes = timeline.takes();
+  uint64_t placed = takes[0] + 1;
+  for (size_t beat = 1; beat < ahead_beats; ++beat) placed = head_cycle(takes, beat, placed);
+  const uint64_t done = placed;
+  const uint64_t finish = done + 2;
+  const uint64_t stale_placed = std::max(head_cycle(takes, ahead_beats, done), done + 2);
+  const uint64_t drop = stale_placed + 1;
+  const bool refused = push_cycle > finish && push_cycle <= drop;
+  const bool takes_stale = !refused && push_cycle + 1 <= stale_placed;
+  from_finish.insert(long(push_cycle) - long(finish));
+  from_drop.insert(long(push_cycle) - long(drop));
+  const std::string where = "gap " + std::to_string(gap) + ", aborted job finished in S=" +
+                            std::to_string(finish) + ", stale sop placed in " +
+                            std::to_string(stale_placed) + ", push at S" +
+                            (push_cycle < finish ? "-" : "+") +
+                            std::to_string(push_cycle < finish ? finish - push_cycle
+                                                               : push_cycle - finish) +
+                            ": ";
+  if (done != planned_done) {
+    env.error(where + "the last beat ahead was placed in cycle " + std::to_string(done) +
+              ", planned for " + std::to_string(planned_done) +
+              " from one beat per cycle while the packet loads");
+  }
+  expect_status(behind, takes_stale ? JOB_INPUT_ERROR : JOB_OK);
+  behind->may_decode = true;  // its packet is sent in every outcome
+  expect_probe(reuse, refused);
+  env.run_until([&] { return env.cycle() > drop + 2; }, 100, "the stale placement");
+
+  // rest of the stream
+  check_sticky(env, where, "after the stale sop", takes_stale ? 0 : STATUS_UNKNOWN_PACKET);
+  const JobPtr closer = k40_job(env, next_tag(tag));
+  env.push(closer);
+  env.send_packet(behind);
+  env.send_packet(reuse);
+  env.send_packet(closer);
+  settle(env);
+  check_sticky(env, where, "after the later packets",
+               takes_stale || refused ? STATUS_UNKNOWN_PACKET : 0);
+  env.note(where + check_statuses(env, where,
+                                  {{"ahead", ahead}, {"aborted", aborted}, {"behind", behind},
+                                   {"push", reuse}, {"closer", closer}}));
+}
+
+}  // namespace
+
+// A push of a job's tag swept around the start and the end of the reservation that its abort
+// while queued makes, with the stale packet arriving as the loader completes the job and twelve
+// cycles later.
+HTD_TEST(tag_reserve_stale_sweep, 1500000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_input_gaps(0.0);
+  env.set_output_ready(1.0);
+  int tag = 0;
+  for (uint64_t gap : {uint64_t(0), uint64_t(12)}) {
+    std::set<long> from_finish, from_drop;
+    const long last = gap == 0 ? 8 : 19;
+    for (long offset = -3; offset <= last; ++offset) {
+      settle(env);
+      stale_trial(env, gap, offset, tag, from_finish, from_drop);
+    }
+    const std::string what = "stale packet after a gap of " + std::to_string(gap);
+    check_sweep(env, what + ", push from the reservation start", from_finish, -kSweep, kSweep);
+    check_sweep(env, what + ", push from the reservation end", from_drop, -kSweep, kSweep);
+  }
+  env.set_polling(true);
+  good_jobs(env, 2, 200);
+  env.finish();
+}
+
+// ONE-BEAT PACKET AND RESERVATIONS
+
+namespace {
+
+// Two queued jobs are aborted, so both tags are reserved. The expected job then gets a packet of
+// one beat, placed in D, which completes it with INPUT_ERROR in D + 1 and ends every reservation
+// in D + 1. A push of a reserved tag is rejected up to D + 1 and accepted from D + 2. With an
+// abort of the expected job in D the job completes ABORTED in D + 1 instead, and its own tag is
+// not reserved because the beat was placed into it. `probed` selects the tag of the push, 2 for
+// the expected job's own.
+void one_beat_trial(Env& env, int probed, long offset, bool abort_single, int& tag,
+                    std::set<long>& offsets) {
+  const JobPtr reserved[2] = {k40_job(env, next_tag(tag)), k40_job(env, next_tag(tag))};
+  const JobPtr single = k40_job(env, next_tag(tag));
+  for (const JobPtr& job : reserved) env.push(job);
+  env.push(single);
+  for (const JobPtr& job : reserved) {
+    expect_status(job, JOB_ABORTED);
+    env.abort(job->desc.tag);
+  }
+  env.run_until([&] { return ((env.apb_read_expect(REG_LEVEL) >> 8) & 0x1F) == 2; }, 2000,
+                "the completions of the aborted jobs");
+  env.pop_completion();
+  env.pop_completion();
+  env.run(4);
+  const JobPtr probe = k40_job(env, probed < 2 ? reserved[probed]->desc.tag : single->desc.tag);
+  env.stage(probe->desc);
+  PacketCut cut;
+  cut.beats = 1;
+  const LlrPacket beat = cut_packet(env, single, cut);
+
+  // planned steps
+  Timeline timeline(env);
+  const uint64_t taken = env.cycle() + 12;
+  const uint64_t placed = taken + 1;
+  const uint64_t push_cycle = uint64_t(long(placed) + offset);
+  timeline.send_at(taken, [&] { env.send_beats(beat); });
+  if (abort_single) {
+    single->abort_sent = true;
+    timeline.write_at(placed, REG_ABORT, uint32_t(single->desc.tag), "ABORT write");
+  }
+  timeline.push_at(push_cycle, probe, "push of a reserved tag");
+  timeline.run([&] { return timeline.irq_rise() != 0; });
+  if (timeline.takes().empty() || timeline.takes()[0] != taken) {
+    throw TestFailure("one-beat packet taken in cycle " +
+                      std::to_string(timeline.takes().empty() ? 0 : timeline.takes()[0]) +
+                      ", planned for " + std::to_string(taken) + " with llr_tready high");
+  }
+  offsets.insert(offset);
+
+  // expected outcome
+  const std::string where = std::string(abort_single ? "abort in D, " : "") + "push of " +
+                            (probed < 2 ? "reserved tag " + std::to_string(probed) : "its own tag") +
+                            ", one beat placed in D=" + std::to_string(placed) + ", push at D" +
+                            (offset < 0 ? "" : "+") + std::to_string(offset) + ": ";
+  expect_status(single, abort_single ? JOB_ABORTED : JOB_INPUT_ERROR);
+  const bool refused = probed < 2 && push_cycle <= placed + 1;
+  expect_probe(probe, refused);
+  check_irq(env, where, timeline, placed + 1);
+  wait_input(env);
+  check_sticky(env, where, "after the one-beat packet", 0);
+
+  // the tags not probed are free as well
+  std::vector<Named> named = {{"single", single}, {"probe", probe}};
+  std::vector<JobPtr> later;
+  for (int index = 0; index < 2; ++index) {
+    if (index != probed) later.push_back(k40_job(env, reserved[index]->desc.tag));
+  }
+  later.push_back(k40_job(env, next_tag(tag)));
+  for (const JobPtr& job : later) env.push(job);
+  env.send_packet(probe);
+  for (const JobPtr& job : later) env.send_packet(job);
+  settle(env);
+  check_sticky(env, where, "after the later packets", refused ? STATUS_UNKNOWN_PACKET : 0);
+  for (const JobPtr& job : later) named.push_back({"later", job});
+  env.note(where + check_statuses(env, where, named));
+}
+
+}  // namespace
+
+// A push of a reserved tag swept around the end of every reservation by a one-beat packet, and a
+// push of the expected job's own tag after an abort that meets its one-beat packet.
+HTD_TEST(tag_reserve_one_beat, 600000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_input_gaps(0.0);
+  env.set_output_ready(1.0);
+  env.apb_write_expect(REG_IRQ_ENABLE, STATUS_COMP_AVAILABLE, false);
+  int tag = 0;
+  for (int probed = 0; probed < 2; ++probed) {
+    std::set<long> offsets;
+    for (long offset = -kSweep; offset <= kSweep + 1; ++offset) {
+      settle(env);
+      one_beat_trial(env, probed, offset, false, tag, offsets);
+    }
+    check_sweep(env, "one-beat packet, push of reserved tag " + std::to_string(probed), offsets,
+                -kSweep, kSweep + 1);
+  }
+  std::set<long> offsets;
+  for (long offset = 2; offset <= 3; ++offset) {
+    settle(env);
+    one_beat_trial(env, 2, offset, true, tag, offsets);
+  }
+  env.set_polling(true);
+  env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
+  good_jobs(env, 2, 200);
+  env.finish();
+}
+
+// STATUS WRITE AT A SET
+
+// A one-beat packet for no waiting job is placed in the cycle after it is taken and sets
+// UNKNOWN_PACKET in U, the cycle after. A STATUS read shows the bit from access cycle U + 1 on.
+// A STATUS write that clears the bit is swept from U - 3 to U + 3, and the bit must read set
+// after every write up to U.
+HTD_TEST(reg_status_clear_at_set, 100000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+  env.set_input_gaps(0.0);
+  const JobPtr waiting = k40_job(env, 1);
+  env.push(waiting);
+  LlrBeat stray;
+  stray.sop = true;
+  stray.last = true;
+  stray.tag = kStrayTag;
+  std::set<long> read_offsets, write_offsets;
+  for (int clear = 0; clear < 2; ++clear) {
+    for (long offset = -3; offset <= 3; ++offset) {
+      env.run(8);
+      Timeline timeline(env);
+      const uint64_t taken = env.cycle() + 12;
+      const uint64_t set_cycle = taken + 2;
+      const uint64_t access = uint64_t(long(set_cycle) + offset);
+      Env::ApbResult read;
+      timeline.send_at(taken, [&] { env.send_beats({stray}); });
+      if (clear) {
+        timeline.write_at(access, REG_STATUS, STATUS_UNKNOWN_PACKET, "STATUS write");
+      } else {
+        timeline.at(access - kApbLatency, [&] {
+          env.apb_post(false, REG_STATUS, 0, 0, [&](const Env::ApbResult& r) { read = r; });
+        });
+      }
+      timeline.run([&] { return !timeline.takes().empty() && env.apb_idle(); });
+      if (timeline.takes()[0] != taken) {
+        throw TestFailure("stray packet taken in cycle " + std::to_string(timeline.takes()[0]) +
+                          ", planned for " + std::to_string(taken) + " with llr_tready high");
+      }
+      env.run(4);
+      const std::string where = std::string(clear ? "STATUS clear" : "STATUS read") + " in U" +
+                                (offset < 0 ? "" : "+") + std::to_string(offset) +
+                                " of UNKNOWN_PACKET set in U=" + std::to_string(set_cycle) + ": ";
+      if (!clear) {
+        read_offsets.insert(offset);
+        if (read.cycle != access) throw TestFailure(where + "read landed in " + std::to_string(read.cycle));
+        const bool shown = offset >= 1;
+        if (bool(read.data & STATUS_UNKNOWN_PACKET) != shown) {
+          env.error(where + "read " + hex(read.data) + ", UNKNOWN_PACKET expected " +
+                    (shown ? "set" : "clear"));
+        }
+      } else {
+        write_offsets.insert(offset);
+      }
+      const bool kept = !clear || offset <= 0;
+      const uint32_t status = env.apb_read_expect(REG_STATUS) & 0xF;
+      if (status != (kept ? STATUS_UNKNOWN_PACKET : 0)) {
+        env.error(where + "STATUS " + hex(status) + " afterwards, expected " +
+                  hex(kept ? STATUS_UNKNOWN_PACKET : 0));
+      }
+      if (status) env.apb_write_expect(REG_STATUS, status, false);
+    }
+  }
+  check_sweep(env, "STATUS read around UNKNOWN_PACKET", read_offsets, -3, 3);
+  check_sweep(env, "STATUS clear around UNKNOWN_PACKET", write_offsets, -3, 3);
+  env.send_packet(waiting);
+  env.set_polling(true);
+  env.finish();
+}
+
+// STATUS STROBES
+
+// Every strobe pattern writes STATUS with all sticky bits set. Only a write with apb_pstrb[0]
+// clears the bits it writes as 1, and irq follows with every sticky bit enabled.
+HTD_TEST(reg_status_strobes, 400000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_polling(false);
+  env.apb_write_expect(REG_IRQ_ENABLE, 0xF, false);
+
+  // slots filled by jobs that wait for input
+  std::vector<JobPtr> jobs;
+  for (int i = 0; i < kSlots; ++i) {
+    jobs.push_back(k40_job(env, i));
+    env.push(jobs.back());
+  }
+  const JobPtr refused = k40_job(env, 99);
+  LlrBeat stray;
+  stray.tag = kStrayTag;
+  stray.last = true;
+
+  auto set_sticky = [&] {
+    env.push(refused, true);
+    env.apb_read_expect(REG_COMPLETION, true);
+    const uint64_t before = env.beats_accepted();
+    env.send_beats({stray});
+    env.run_until([&] { return env.beats_accepted() > before; }, 200, "the stray beat");
+    env.apb_write_expect(REG_ABORT, 200, false);
+    env.run(6);
+  };
+
+  int patterns = 0;
+  for (uint32_t strobe = 0; strobe < 16; ++strobe) {
+    for (int trial = 0; trial < 3; ++trial) {
+      set_sticky();
+      const uint32_t before = env.apb_read_expect(REG_STATUS);
+      if (before != 0xF) {
+        env.error("STATUS " + hex(before) + " before the strobe write, expected 0x0000000f");
+      }
+      const uint32_t written = trial == 0 ? 0xFu : uint32_t(env.random_int(1, 14));
+      const uint32_t data = written | (env.chance(0.5) ? STATUS_COMP_AVAILABLE : 0);
+      env.apb_write_expect(REG_STATUS, data, false, strobe);
+      const uint32_t expected = (strobe & 1) ? 0xFu & ~written : 0xFu;
+      const uint32_t after = env.apb_read_expect(REG_STATUS);
+      if (after != expected) {
+        env.error("STATUS write of " + hex(data) + " with strobes " + std::to_string(strobe) +
+                  " left " + hex(after) + ", expected " + hex(expected));
+      }
+      env.run(2);
+      if (env.irq() != (expected != 0)) {
+        env.error("irq " + std::string(env.irq() ? "high" : "low") + " with STATUS " +
+                  hex(expected) + " and every sticky bit enabled");
+      }
+      ++patterns;
+    }
+  }
+  env.note(std::to_string(patterns) + " STATUS writes checked");
+
+  env.apb_write_expect(REG_STATUS, 0xF, false);
+  env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
+  for (const JobPtr& job : jobs) env.send_packet(job);
+  env.set_polling(true);
+  env.finish();
+  const uint32_t status = env.apb_read_expect(REG_STATUS);
+  if (status != 0) env.error("STATUS " + hex(status) + " after every pop");
+}
+
+}  // namespace tb
