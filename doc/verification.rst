@@ -371,6 +371,35 @@ Abort and reset
        write and is not passed over, so the rest comes a cycle earlier. A
        push of the tag one or two cycles after the placement is rejected
        only in the first of them and only when the job was aborted.
+   * - ``later_tag_with_rejected``
+     - A tag is reserved by a queued abort, and a later job's ``sop`` beat is
+       placed in D while the expected job J1, a job J2 rejected at push or
+       aborted while queued, and the matching job J3 wait. J1 completes
+       INPUT_ERROR in D + 1, checked on ``irq``, J2 takes its own step in
+       D + 1 and the beat goes into J3 in D + 2, so every reservation ends in
+       D + 3. A push of the older tag swept from D - 2 to D + 6 is rejected
+       up to D + 3. A push of the aborted J2's tag over the same cycles is
+       rejected only in D + 3, because J2 completes in D + 2. An abort of J3
+       is swept from D - 2 to D + 4. Written before D, it is seen at the
+       placement, which then finds no waiting job with the tag, so the
+       packet is dropped with ``UNKNOWN_PACKET`` and J1 later decodes its
+       own packet. Written in D or D + 1, it makes the loader fail J3 in its
+       own step in D + 2, so J3 completes in D + 3 with its tag reserved and
+       the held beat is dropped once a later job is pushed. Written from
+       D + 2 on, it meets the beat placed into J3, which completes ABORTED
+       as a loading job. J3 and the later jobs decode exactly, and every tag
+       is accepted again after the trial.
+   * - ``sop_cut_abort_next``
+     - The ``sop`` beat of the next job J2 cuts the packet of loading J1 and
+       reaches the head in H, and J1 completes INPUT_ERROR in H + 1, checked
+       on ``irq``. An abort of J2 is swept from H - 3 to H + 4. Up to H, J2
+       is failed in its own step and completes ABORTED in H + 2 with its tag
+       reserved. The third job J3 is expected from H + 2, where the held beat
+       is dropped with ``UNKNOWN_PACKET``, so a push of J2's tag is rejected
+       in H + 3 and accepted in H + 2 and H + 4. From H + 1 on the beat is
+       part of loading J2, which completes ABORTED two cycles after the write
+       without ``UNKNOWN_PACKET`` or a reservation. J3 decodes exactly, and
+       J2's tag is accepted after the trial.
    * - ``abort_closed_job``
      - Aborts of a rejected job and second aborts of an aborted job, while
        their completions wait behind an older job. Each sets
@@ -631,6 +660,7 @@ CI and are marked (long).
        ``abort_loaded``, ``abort_decoding``, ``abort_half_boundary``,
        ``abort_output``, ``abort_no_match``, ``abort_at_sop_cut``,
        ``abort_sweep_input_error``, ``abort_sweep_later_tag``,
+       ``later_tag_with_rejected``, ``sop_cut_abort_next``,
        ``abort_at_last_write``, ``abort_next_at_take``, ``acq_abort_flush``
      - ABORTED in order with the halves completed, CRC fail and stop reason
        0, and no output. A half whose last write-back meets the abort counts
@@ -639,7 +669,10 @@ CI and are marked (long).
        beats stream in the cycle of the abort. An abort after the last-half
        decision or of an unknown tag sets ``ABORT_NO_MATCH``. An abort near
        the ``sop`` beat that cuts a loading packet gives ABORTED up to the
-       cycle of the beat and INPUT_ERROR after it. Later jobs decode exactly,
+       cycle of the beat and INPUT_ERROR after it. A queued job whose abort
+       the loader sees before a beat is placed into it is failed in its own
+       step and reserves its tag, and a beat placed in the cycle of the
+       abort write is part of the loading job. Later jobs decode exactly,
        also after an abort in any cycle of a half.
    * - Abort of a closed job
      - Abort (interface)
@@ -666,13 +699,19 @@ CI and are marked (long).
      - Job flow, Descriptor validation, Where requests meet (interface)
      - ``tag_reuse_after_abort``, ``tag_reuse_two_aborts``, ``tag_duplicate``,
        ``tag_reserve_stale_sweep``, ``tag_reserve_one_beat``,
-       ``abort_sweep_input_error``, ``abort_sweep_later_tag``, every test
+       ``abort_sweep_input_error``, ``abort_sweep_later_tag``,
+       ``later_tag_with_rejected``, ``sop_cut_abort_next``, every test
      - Completions and output packets carry their job's tag. A tag aborted
        while queued is rejected until its stale packet is dropped or a later
        job's packet loads. With two live jobs on one tag, packets and aborts
        act on the older. Pushes swept across the reservation see it from the
        cycle after the aborted job finishes to the cycle after the placement
-       that ends it, also when that placement is a one-beat packet.
+       that ends it, also when that placement is a one-beat packet. A job
+       rejected at push or aborted while queued takes a step of its own when
+       a later job's packet passes over it, which moves the end of every
+       reservation a cycle later. A stale ``sop`` beat held while its job
+       is failed is dropped as soon as a later job is expected, and the drop
+       ends that tag's reservation.
    * - Register access
      - Registers (interface)
      - ``reg_id_config``, ``reg_strobes``, ``reg_pslverr``,
@@ -751,6 +790,7 @@ Some behaviour has no top-level test that checks it:
   in the cycle that sets ``UNKNOWN_PACKET`` (``abort_at_decision``,
   ``abort_at_input_error``, ``abort_at_sop_cut``,
   ``abort_sweep_input_error``, ``abort_sweep_later_tag``,
+  ``later_tag_with_rejected``, ``sop_cut_abort_next``,
   ``tag_reserve_stale_sweep``, ``tag_reserve_one_beat``,
   ``reg_status_clear_at_set``).
 - The tests that pin an abort or a push against a placement place the

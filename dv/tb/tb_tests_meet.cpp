@@ -862,4 +862,391 @@ HTD_TEST(reg_status_strobes, 400000) {
   if (status != 0) env.error("STATUS " + hex(status) + " after every pop");
 }
 
+// LATER TAG PAST A REJECTED OR ABORTED JOB
+
+namespace {
+
+constexpr uint64_t kNever = ~0ull;
+
+enum Between { BETWEEN_REJECTED, BETWEEN_ABORTED };
+const char* const kBetweenNames[2] = {"J2 rejected", "J2 aborted"};
+
+// What becomes of J3 and of the sop beat of its packet
+enum Fate { FATE_LOADS, FATE_DROPPED, FATE_FAILED, FATE_ABORTED_LOADING };
+const char* const kFateNames[4] = {"J3 loads", "sop dropped in D", "J3 failed in its step",
+                                   "J3 aborted while loading"};
+
+struct Reservation {
+  uint64_t start = kNever;  // cycle in which the tag becomes reserved, 0 before the trial
+  uint64_t end = kNever;    // cycle in which the reservation ends
+  bool refuses(uint64_t push) const { return start != kNever && push > start && push <= end; }
+};
+
+struct PassPlan {
+  Between between = BETWEEN_REJECTED;
+  bool abort = false;  // abort of J3 in D + offset, else a single probe push in D + offset
+  long offset = 0;
+  bool probe_between = false;  // probe J2's tag instead of the older reservation
+};
+
+JobPtr clone_job(Env& env, const JobPtr& job, int tag) {
+  Descriptor desc = job->desc;
+  desc.tag = tag;
+  return env.make_job_custom(desc, job->bits, job->sys, job->par1, job->par2, job->tail);
+}
+
+std::string offset_text(const char* base, long offset) {
+  return base + std::string(offset < 0 ? "" : "+") + std::to_string(offset);
+}
+
+// A queued job aborted ahead of the trial holds a reservation of the older tag. J1 waits for
+// input, J2 was rejected at push or aborted while queued, and J3's packet arrives on an idle
+// input, so its sop beat is placed in D. The placement is the step for J1, which completes
+// INPUT_ERROR in D + 1, J2 takes its own step in D + 1 and the beat goes into J3 in D + 2, which
+// ends every reservation in D + 3. An aborted J2 completes in D + 2 and is reserved from then.
+// An abort of J3 reaches the loader in the cycle after its access cycle:
+//  - written before D, it is seen by the placement, which finds no waiting job with J3's tag, so
+//    the packet is dropped and J1 keeps waiting
+//  - written in D or D + 1, the loader fails J3 in its own step in D + 2, J3 completes in D + 3
+//    and is reserved from then, and the sop beat waits at the head until a later job is pushed
+//  - written from D + 2 on, it finds the beat placed into loading J3, which completes ABORTED two
+//    cycles after the write
+// With an abort the older tag is pushed in D + 4 or two cycles after the abort, whichever is
+// later, and J3's tag two cycles after that.
+void pass_over_trial(Env& env, const PassPlan& plan, int& tag, std::set<long>& offsets) {
+  const JobPtr older = k40_job(env, next_tag(tag));
+  env.push(older);
+  expect_status(older, JOB_ABORTED);
+  env.abort(older->desc.tag);
+  settle(env);
+
+  // jobs of the pass-over
+  const JobPtr first = k40_job(env, next_tag(tag));
+  Descriptor between_desc = make_desc(env, 40, next_tag(tag));
+  between_desc.iter_m1 = 0;
+  JobPtr between;
+  if (plan.between == BETWEEN_REJECTED) {
+    between_desc.f1 = between_desc.f1 > 1 ? between_desc.f1 - 1 : 2;
+    if (descriptor_legal(between_desc)) throw TestFailure("descriptor with an even f1 is legal");
+    between = env.make_rejected(between_desc);
+  } else {
+    between = awgn_job(env, between_desc, 2.0);
+  }
+  const JobPtr matched = k40_job(env, next_tag(tag));
+  for (const JobPtr& job : {first, between, matched}) env.push(job);
+  if (plan.between == BETWEEN_ABORTED) {
+    expect_status(between, JOB_ABORTED);
+    env.abort(between->desc.tag);
+  }
+  const int older_tag = older->desc.tag;
+  const int between_tag = between->desc.tag;
+  const int matched_tag = matched->desc.tag;
+
+  std::vector<JobPtr> probes;
+  if (plan.abort) {
+    probes = {clone_job(env, matched, older_tag), clone_job(env, matched, matched_tag)};
+  } else {
+    probes = {clone_job(env, matched, plan.probe_between ? between_tag : older_tag)};
+  }
+  env.stage(probes.front()->desc);
+
+  // planned steps
+  Timeline timeline(env);
+  const uint64_t sop_taken = env.cycle() + 12;
+  const uint64_t placed = sop_taken + 1;
+  uint64_t abort_cycle = 0;
+  std::vector<uint64_t> push_cycles;
+  timeline.send_at(sop_taken, [&] { env.send_packet(matched); });
+  if (plan.abort) {
+    matched->abort_sent = true;
+    abort_cycle = uint64_t(long(placed) + plan.offset);
+    timeline.write_at(abort_cycle, REG_ABORT, uint32_t(matched_tag), "ABORT write");
+    const uint64_t older_push = std::max(placed + 4, abort_cycle + 2);
+    push_cycles = {older_push, older_push + 2};
+  } else {
+    push_cycles = {uint64_t(long(placed) + plan.offset)};
+  }
+  for (size_t i = 0; i < probes.size(); ++i) {
+    timeline.push_at(push_cycles[i], probes[i],
+                     "push of tag " + std::to_string(probes[i]->desc.tag));
+  }
+  timeline.run([&] { return env.cycle() >= placed + 12; });
+  if (timeline.takes().empty() || timeline.takes()[0] != sop_taken) {
+    throw TestFailure("sop beat of J3 taken in cycle " +
+                      std::to_string(timeline.takes().empty() ? 0 : timeline.takes()[0]) +
+                      ", planned for " + std::to_string(sop_taken) + " with llr_tready high");
+  }
+  offsets.insert(plan.offset);
+
+  // expected outcome
+  const uint64_t into_matched = placed + 2;
+  Fate fate = FATE_LOADS;
+  if (plan.abort) {
+    if (abort_cycle + 1 <= placed) {
+      fate = FATE_DROPPED;
+    } else if (abort_cycle + 1 <= into_matched) {
+      fate = FATE_FAILED;
+    } else {
+      fate = FATE_ABORTED_LOADING;
+    }
+  }
+  const bool passed_over = fate != FATE_DROPPED;
+  const bool beat_into_matched = fate == FATE_LOADS || fate == FATE_ABORTED_LOADING;
+  const uint64_t every_end = beat_into_matched ? into_matched + 1 : kNever;
+  Reservation older_reservation{0, every_end};
+  Reservation between_reservation;
+  if (plan.between == BETWEEN_ABORTED && passed_over) {
+    between_reservation = {placed + 2, every_end};
+  }
+  Reservation matched_reservation;
+  if (fate == FATE_FAILED) matched_reservation = {into_matched + 1, kNever};
+  auto reservation_of = [&](int probe_tag) {
+    if (probe_tag == older_tag) return older_reservation;
+    if (probe_tag == between_tag) return between_reservation;
+    return matched_reservation;
+  };
+
+  std::string where = std::string(kBetweenNames[plan.between]) + ", ";
+  if (plan.abort) {
+    where += offset_text("abort of J3 at D", plan.offset);
+  } else {
+    where += std::string("push of ") + (plan.probe_between ? "J2's tag" : "the older tag") +
+             offset_text(" at D", plan.offset);
+  }
+  where += ", D=" + std::to_string(placed) + ": ";
+
+  expect_status(first, passed_over ? JOB_INPUT_ERROR : JOB_OK);
+  expect_status(matched, fate == FATE_LOADS ? JOB_OK : JOB_ABORTED);
+  bool any_refused = false;
+  for (size_t i = 0; i < probes.size(); ++i) {
+    const bool refused = reservation_of(probes[i]->desc.tag).refuses(push_cycles[i]);
+    expect_probe(probes[i], refused);
+    any_refused = any_refused || refused;
+  }
+  if (passed_over) {
+    check_irq(env, where, timeline, placed + 1);
+  } else if (timeline.irq_rise() != 0) {
+    env.error(where + "irq rose in cycle " + std::to_string(timeline.irq_rise()) +
+              ", expected no completion while J1 waits for its packet");
+  }
+
+  // rest of the stream
+  if (fate != FATE_FAILED) wait_input(env);
+  check_sticky(env, where, "after the trial", fate == FATE_DROPPED ? STATUS_UNKNOWN_PACKET : 0);
+  const JobPtr closer = k40_job(env, next_tag(tag));
+  env.push(closer);
+  if (fate == FATE_FAILED) {
+    wait_input(env);
+    check_sticky(env, where, "after the held sop beat", STATUS_UNKNOWN_PACKET);
+  }
+  if (fate == FATE_DROPPED) env.send_packet(first);
+  for (const JobPtr& probe : probes) env.send_packet(probe);
+  env.send_packet(closer);
+  settle(env);
+  check_sticky(env, where, "after the later packets", any_refused ? STATUS_UNKNOWN_PACKET : 0);
+
+  // no reservation outlives the trial
+  std::vector<Named> named = {{"J1", first}, {"J2", between}, {"J3", matched}};
+  for (const JobPtr& probe : probes) named.push_back({"probe", probe});
+  named.push_back({"closer", closer});
+  for (int reused : {older_tag, between_tag, matched_tag}) {
+    const JobPtr job = clone_job(env, matched, reused);
+    env.push(job);
+    env.send_packet(job);
+    named.push_back({"reuse", job});
+  }
+  settle(env);
+  check_sticky(env, where, "after the reuse", 0);
+  env.note(where + kFateNames[fate] + ", " + check_statuses(env, where, named));
+}
+
+}  // namespace
+
+// A later job's packet passes over the expected job and a job rejected at push or aborted while
+// queued, with an older tag reservation pending. A push of the older tag, and of the aborted
+// job's tag, is swept from D - 2 to D + 6 around the placement D of the sop beat, and an abort of
+// the matching job from D - 2 to D + 4.
+HTD_TEST(later_tag_with_rejected, 1000000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_input_gaps(0.0);
+  env.set_output_ready(1.0);
+  env.apb_write_expect(REG_IRQ_ENABLE, STATUS_COMP_AVAILABLE, false);
+  int tag = 0;
+  for (Between between : {BETWEEN_REJECTED, BETWEEN_ABORTED}) {
+    const int probe_kinds = between == BETWEEN_ABORTED ? 2 : 1;
+    for (int kind = 0; kind < probe_kinds; ++kind) {
+      std::set<long> offsets;
+      for (long offset = -2; offset <= 6; ++offset) {
+        PassPlan plan;
+        plan.between = between;
+        plan.offset = offset;
+        plan.probe_between = kind == 1;
+        settle(env);
+        pass_over_trial(env, plan, tag, offsets);
+      }
+      check_sweep(env, std::string(kBetweenNames[between]) + ", push of " +
+                           (kind == 1 ? "J2's tag" : "the older tag"),
+                  offsets, -2, 6);
+    }
+    std::set<long> offsets;
+    for (long offset = -2; offset <= 4; ++offset) {
+      PassPlan plan;
+      plan.between = between;
+      plan.abort = true;
+      plan.offset = offset;
+      settle(env);
+      pass_over_trial(env, plan, tag, offsets);
+    }
+    check_sweep(env, std::string(kBetweenNames[between]) + ", abort of J3", offsets, -2, 4);
+  }
+  env.set_polling(true);
+  env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
+  good_jobs(env, 2, 200);
+  env.finish();
+}
+
+// ABORT OF THE NEXT JOB AT A SOP CUT
+
+namespace {
+
+constexpr size_t kCutKept = 20;  // beats of J1's packet ahead of J2's sop beat
+
+// J1 loads a K=512 packet that stops after kCutKept beats, and J2's packet follows without a gap,
+// so J2's sop beat reaches the head in H and the cut is placed there. J1 completes INPUT_ERROR in
+// H + 1, and the sop beat is placed again from H + 1, into J2 once the loader reaches it.
+//  - An abort of J2 up to H is seen before that placement, so the loader fails J2 in H + 1, J2
+//    completes ABORTED in H + 2 and its tag is reserved from H + 2. J3 is expected from H + 2,
+//    the beat is dropped there as a packet of no waiting job, and UNKNOWN_PACKET and the end of
+//    the reservation follow in H + 3. A push of J2's tag from H + 2 to H + 4 is rejected only in
+//    H + 3, and it lands too late to take the dropped packet.
+//  - From H + 1 on the abort meets loading J2, which completes ABORTED two cycles after the write
+//    with no reservation, and J2's tag is pushed two cycles after the abort.
+void cut_abort_trial(Env& env, long offset, uint64_t push_delay, int& tag,
+                     std::set<long>& offsets) {
+  const JobPtr cut = k512_job(env, next_tag(tag));
+  Descriptor next_desc = make_desc(env, 104, next_tag(tag));
+  next_desc.iter_m1 = 0;
+  const JobPtr next = awgn_job(env, next_desc, 2.0);
+  const JobPtr third = k40_job(env, next_tag(tag));
+  for (const JobPtr& job : {cut, next, third}) env.push(job);
+  next->abort_sent = true;
+  const JobPtr probe = clone_job(env, next, next->desc.tag);
+  env.stage(probe->desc);
+
+  PacketCut kept;
+  kept.beats = int(kCutKept);
+  kept.last = false;
+  const LlrPacket beats = cut_packet(env, cut, kept);
+  const size_t sop = beats.size();
+  const size_t next_tail = sop + size_t(packet_beats(next->desc)) - 1;
+
+  // planned steps
+  Timeline timeline(env);
+  uint64_t planned_head = 0;
+  uint64_t abort_cycle = 0;
+  uint64_t push_cycle = 0;
+  timeline.send_at(env.cycle() + 8, [&] {
+    env.send_beats(beats);
+    env.send_packet(next);
+  });
+  timeline.on_take(kAnchorBeat, [&](uint64_t cycle) {
+    planned_head = cycle + (sop - kAnchorBeat) + 1;
+    abort_cycle = uint64_t(long(planned_head) + offset);
+    timeline.write_at(abort_cycle, REG_ABORT, uint32_t(next->desc.tag), "ABORT write");
+    push_cycle = offset <= 0 ? planned_head + push_delay : abort_cycle + 2;
+    timeline.push_at(push_cycle, probe, "push of J2's tag");
+  });
+  timeline.run([&] {
+    return timeline.takes().size() > next_tail && env.cycle() >= planned_head + 12;
+  });
+
+  // placements
+  const std::vector<uint64_t>& takes = timeline.takes();
+  std::vector<uint64_t> placed(takes.size(), 0);
+  placed[0] = takes[0] + 1;
+  for (size_t beat = 1; beat < sop; ++beat) {
+    placed[beat] = head_cycle(takes, beat, placed[beat - 1]);
+  }
+  const uint64_t head = head_cycle(takes, sop, placed[sop - 1]);
+  const uint64_t into_next = head + 1;
+  placed[sop] = into_next;
+  for (size_t beat = sop + 1; beat <= next_tail; ++beat) {
+    placed[beat] = head_cycle(takes, beat, placed[beat - 1]);
+  }
+  const long actual = long(abort_cycle) - long(head);
+  offsets.insert(actual);
+  const std::string where = offset_text("abort of J2 at H", actual) +
+                            offset_text(", push of its tag at H", long(push_cycle) - long(head)) +
+                            ", cut placed in H=" + std::to_string(head) + ": ";
+  if (head != planned_head) {
+    env.error(where + "J2's sop beat reached the head in cycle " + std::to_string(head) +
+              ", planned for " + std::to_string(planned_head) +
+              " from one beat per cycle while the packet loads");
+  }
+
+  // expected outcome
+  const bool queued = abort_cycle + 1 <= into_next;
+  if (!queued && abort_cycle >= placed[next_tail]) {
+    env.error(where + "J2's last beat was placed in cycle " + std::to_string(placed[next_tail]) +
+              ", not after the abort");
+  }
+  expect_status(cut, JOB_INPUT_ERROR);
+  expect_status(next, JOB_ABORTED);
+  expect_status(third, JOB_OK);
+  Reservation reservation;
+  if (queued) reservation = {into_next + 1, into_next + 2};
+  const bool refused = reservation.refuses(push_cycle);
+  expect_probe(probe, refused);
+  check_irq(env, where, timeline, head + 1);
+
+  // rest of the stream
+  wait_input(env);
+  check_sticky(env, where, "after J2's packet", queued ? STATUS_UNKNOWN_PACKET : 0);
+  const JobPtr closer = k40_job(env, next_tag(tag));
+  env.push(closer);
+  env.send_packet(third);
+  env.send_packet(probe);
+  env.send_packet(closer);
+  settle(env);
+  check_sticky(env, where, "after the later packets", refused ? STATUS_UNKNOWN_PACKET : 0);
+
+  // J2's tag is free after the trial
+  const JobPtr reuse = clone_job(env, next, next->desc.tag);
+  env.push(reuse);
+  env.send_packet(reuse);
+  settle(env);
+  check_sticky(env, where, "after the reuse", 0);
+  env.note(where + check_statuses(env, where,
+                                  {{"J1", cut}, {"J2", next}, {"J3", third}, {"probe", probe},
+                                   {"closer", closer}, {"reuse", reuse}}));
+}
+
+}  // namespace
+
+// J2's sop beat cuts the packet of loading J1 while an abort of J2 is swept from H - 3 to H + 4
+// around the cut placement H. A push of J2's tag lands from H + 2 to H + 4 after each abort up to
+// H, and two cycles after each later one.
+HTD_TEST(sop_cut_abort_next, 600000) {
+  begin(env);
+  env.set_poll_mode(Env::PollMode::Level);
+  env.set_input_gaps(0.0);
+  env.set_output_ready(1.0);
+  env.apb_write_expect(REG_IRQ_ENABLE, STATUS_COMP_AVAILABLE, false);
+  int tag = 0;
+  std::set<long> offsets;
+  for (long offset = -3; offset <= 4; ++offset) {
+    const uint64_t last_delay = offset <= 0 ? 4 : 2;
+    for (uint64_t delay = 2; delay <= last_delay; ++delay) {
+      settle(env);
+      cut_abort_trial(env, offset, delay, tag, offsets);
+    }
+  }
+  check_sweep(env, "abort of J2 around the cut", offsets, -3, 4);
+  env.set_polling(true);
+  env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
+  good_jobs(env, 2, 200);
+  env.finish();
+}
+
 }  // namespace tb
