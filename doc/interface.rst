@@ -336,15 +336,15 @@ no ``sop``.
 Registers
 ---------
 
-Registers are 32 bits wide. Writes honour ``apb_pstrb`` per byte on the staging
-and enable registers and on ``STATUS``, so a ``STATUS`` write clears the sticky
-bits written as 1 only when ``apb_pstrb[0]`` is set. A write to ``DESC_PUSH``, ``ABORT`` or ``STAT_CLEAR``
-takes effect only with all four strobes set. ``apb_pslverr`` is returned, with
-no side effect, for an access to an unmapped address, a write to a read-only
-register, a command write with partial strobes, a push while all 16 slots are
-taken (also sets ``STATUS.SLOT_FULL``) and a read of ``COMPLETION`` while the
-FIFO is empty (also sets ``STATUS.COMP_EMPTY``). Reads of write-only registers
-return zero.
+Registers are 32 bits wide. Writes honour ``apb_pstrb`` per byte on the
+staging and enable registers and on ``STATUS``, so a ``STATUS`` write clears
+the sticky bits written as 1 only when ``apb_pstrb[0]`` is set. A write to
+``DESC_PUSH``, ``ABORT`` or ``STAT_CLEAR`` takes effect only with all four
+strobes set. ``apb_pslverr`` is returned, with no side effect, for an access
+to an unmapped address, a write to a read-only register, a command write with
+partial strobes, a push while all 16 slots are taken (also sets
+``STATUS.SLOT_FULL``) and a read of ``COMPLETION`` while the FIFO is empty
+(also sets ``STATUS.COMP_EMPTY``). Reads of write-only registers return zero.
 
 .. list-table::
    :header-rows: 1
