@@ -175,12 +175,9 @@ Constraints
 ~~~~~~~~~~~
 
 The logic outside a block may use 40% of the period before every input and
-after every output. The one exception is the placement events that
-``htd_llr_loader`` decides from the job ring's flags in the same cycle
-(``loader_regs_finish*``, ``_reserve*``, ``_free*`` and
-``_unknown_packet``). That chain runs from flops of ``htd_regs`` through the
-loader and back, so these inputs of ``htd_regs`` arrive at 60% of the period,
-when the loader's 40% output budget lets them leave.
+after every output, with no exception. The loader's events to the job ring
+leave a register and the ring applies them a cycle later, so no chain crosses
+two blocks within a cycle.
 
 Every data input of a unit is driven by a flop of another unit on the same
 clock tree. Its minimum delay is therefore 55.12 ps, the sum of two lower
@@ -372,19 +369,19 @@ those without a passing layout.
 Notes on blocks
 ~~~~~~~~~~~~~~~
 
-- ``htd_llr_loader`` was laid out once on this RTL and stopped in detailed
-  routing for lack of machine time. After global routing and its repair, setup
-  at WC was 76.8 ps short on 132 endpoints, the worst on the placement event
-  outputs (``loader_regs_finish_valid``, ``loader_regs_unknown_packet``),
-  which are decided from the ring's flags of the same cycle and leave no flop.
-  Its detailed routing was stopped by the kernel at 16.4 GiB in an earlier
-  run, so it must run alone. On the RTL before the job
-  ring read ports it missed setup at WC by 33.9 ps after global routing, on
-  39 endpoints at the outputs ``loader_siso_tail``, which were then a 2-to-1
-  select after the tail registers. The miss came from the block's late clock
-  (328 ps to 530 ps at BC on its 257 um die, which the eight macros set) and
-  the wire to the pins, against the 40% output budget. These outputs now
-  leave a register with no logic after it.
+- ``htd_llr_loader`` was laid out once on the RTL before the registered ring
+  events and stopped in detailed routing for lack of machine time. After
+  global routing and its repair, setup at WC was 76.8 ps short on 132
+  endpoints, the worst on the event outputs, which were then decided from the
+  ring's flags of the same cycle and left no flop. They now leave one
+  register. Its detailed routing was stopped by the kernel at 16.4 GiB in an
+  earlier run, so it runs alone. On the RTL before the job ring read ports it
+  missed setup at WC by 33.9 ps after global routing, on 39 endpoints at the
+  outputs ``loader_siso_tail``, which were then a 2-to-1 select after the
+  tail registers. The miss came from the block's late clock (328 ps to 530 ps
+  at BC on its 257 um die, which the eight macros set) and the wire to the
+  pins, against the 40% output budget. These outputs now leave a register
+  with no logic after it.
 - The shared part of ``htd_siso_array`` was laid out twice on this RTL, with
   the lanes cut after elaboration. Both layouts routed every net without a
   DRC fault and met setup, and both gave the same figures, the second with
