@@ -117,15 +117,15 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Same over the stream of `p_change_back_to_back` | same | 874 cycles over 66 jobs: 58 job switches of 9 cycles and 8 waits of 44 for the take and CRC setup of a K=6144 job whose packet arrived after the engine went idle. No job waits for a buffer at seed 1 | `make test` (`siso_idle_p_change`) | yes |
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` | no |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` | `make test` only |
-| Full top-level list (86 tests) at the default build | pass | 86 of 86 | `make test` | yes |
-| Top-level list at the eight further builds below | pass | 83 of 83 at each of (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6), (16, 64, 5), (4, 32, 8) and (16, 32, 8), on the list before the three `siso_idle_*` entries, which pass at (4, 16, 5) | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` | no, a subset in `make test-params` |
-| Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 438,087 to 547,493 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary | no |
+| Full top-level list (94 tests) at the default build | pass | 94 of 94 | `make test` | yes |
+| Top-level list at the eight further builds below | pass | 94 of 94 at each of (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6), (16, 64, 5), (4, 32, 8) and (16, 32, 8) | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` | no, a subset in `make test-params` |
+| Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 453,010 to 513,131 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary | no |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default) | `make perf` | no |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` | no |
-| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (459/461), 99.5% branches (605/608), 35 of 35 cover points, over the 83 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
+| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (462/464), 99.5% branches (601/604), 35 of 35 cover points, over the 94 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
 | Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,331 cells, 71,763 flops, 191 macros, worst setup slack +153.0 ps, 3.9 GiB peak memory | `make synth` | no |
-| Synthesis at S=4, same | 2604 ps | 279,490 cells, 33,912 flops, 37 macros, worst setup slack +125.4 ps | `make synth NUM_SISO=4` | no |
+| Synthesis at S=4, same | 2604 ps | 278,807 cells, 33,932 flops, 37 macros, worst setup slack +14.5 ps, on the feed-through from `apb_paddr` to `apb_prdata`, which has 20% of the period between the two port budgets. Worst path of `htd_regs` (with the job ring) +624.5 ps, of `htd_llr_loader` +1296.0 ps, `check_setup` clean | `make synth NUM_SISO=4` | no |
 | Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 11 of 13 blocks met on the RTL and constraints of this release. The shared part of `htd_siso_array` missed hold at BC by 8.9 ps and max slew on 13 ports in both attempts, and `htd_llr_loader` missed setup at WC by 76.8 ps after global routing in its first layout of this RTL, which was not finished (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
 | Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because the thirteen final layouts do not exist in one tree (Known issues) | `make pnr-interfaces` | no |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
