@@ -1200,6 +1200,58 @@ show that the first two compares from a ``3*DELTA`` start never exceed 439 and
 that the first compare reaches it (z3 answers sat), so the encoding is not
 vacuous.
 
+Deliberate test bugs
+--------------------
+
+We check that the tests can fail by planting one-line bugs (mutants) in a copy
+of the design. ``dv/mutants/mutants.tsv`` holds 30 of them, 15 in control logic
+and 15 in the datapath, each with the test that is expected to catch it.
+``dv/mutants/mutants.py draw`` picked the lines at random with a fixed seed from
+the files of each unit, and each line takes the first operator of a fixed list
+that applies to it (``==`` to ``!=``, ``&&`` to ``||``, ``1'b1`` to ``1'b0``
+and so on). The rows are deliberate test bugs and never exist as a switch in
+the design.
+
+``make mutants`` copies ``rtl``, ``dv`` and ``include`` for every row, applies
+the row to the copy, builds the catching test and runs it. A ``unit:<name>``
+test is the unit testbench in one configuration, and a ``top:<test>`` test is
+one top-level test at the default build and seed 1. The run fails on any mutant
+that is not killed, waived or shown equivalent.
+
+- A mutant is killed when its test fails. A stop by the testbench's cycle
+  watchdog counts as a failure.
+- A mutant that does not build, whose line is gone, or whose test runs longer
+  than 30 minutes is not judged.
+- At most two survivors may be waived in ``dv/mutants/waivers.txt``, each with
+  its reason.
+- A survivor listed in ``dv/mutants/equivalent.txt`` has an eqy proof from
+  ``python3 dv/mutants/mutants.py prove <id>`` at NUM_SISO=4, WINDOW_LEN=16.
+
+When the RTL changes, a row whose line only moved or whose signal was only
+renamed keeps its id with the new line and text. A row whose logic is gone is
+removed with ``mutants.py drop``, and ``mutants.py draw-more`` draws its
+replacement in the same unit. The ids M08, M13 and M23 were removed in this way
+when the table was first run, because they did not build or their line was
+gone.
+
+The figures below are from ``make mutants`` with ``MUTANT_JOBS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Mutants
+   * - Killed
+     - 27
+   * - Waived
+     - 0
+   * - Equivalent
+     - 3 (M26, M28, M32)
+   * - Survived
+     - 0
+   * - Not judged
+     - 0
+
 Coding performance
 ------------------
 

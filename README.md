@@ -123,7 +123,7 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default) | `make perf` | no |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` | no |
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (459/461), 99.5% branches (605/608), 35 of 35 cover points, over the 83 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
-| Deliberate one-line test bugs caught | 30, at most two waived | 26 killed, 1 waived (M03), 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
+| Deliberate one-line test bugs caught | 30, at most two waived | 27 killed, none waived, 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,331 cells, 71,763 flops, 191 macros, worst setup slack +153.0 ps, 3.9 GiB peak memory | `make synth` | no |
 | Synthesis at S=4, same | 2604 ps | 279,490 cells, 33,912 flops, 37 macros, worst setup slack +125.4 ps | `make synth NUM_SISO=4` | no |
 | Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 11 of 13 blocks met on the RTL and constraints of this release. The shared part of `htd_siso_array` missed hold at BC by 8.9 ps and max slew on 13 ports in both attempts, and `htd_llr_loader` missed setup at WC by 76.8 ps after global routing in its first layout of this RTL, which was not finished (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
