@@ -48,25 +48,52 @@ puts $out "macros $macros"
 puts $out [format "area_um2 %.2f" $area]
 
 # ROUTING
-# A signal net with two or more pins and no wire is counted as unrouted.
-set signal_nets 0
-set unrouted_nets 0
-foreach net [$block getNets] {
-  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} {
-    continue
-  }
-  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$pins < 2} {
-    continue
-  }
-  incr signal_nets
-  if {[$net getWire] eq "NULL"} {
-    incr unrouted_nets
-    puts $out "unrouted_net [$net getName]"
+# A net is unrouted when OpenROAD finds no wire on it, and open when the resistor network that
+# OpenRCX extracted from its wires misses a load pin, which OpenSTA reports as a partially
+# annotated driver. A net routed to only some of its pins has wires, so only the second check
+# finds it.
+utl::redirectStringBegin
+set routed [design_is_routed -verbose]
+set routed_text [utl::redirectStringEnd]
+set unrouted_nets {}
+foreach {line name} [regexp -all -line -inline {^\[WARNING ODB-0232\] Net (.+) is not routed\.$} \
+    $routed_text] {
+  lappend unrouted_nets $name
+}
+if {$routed != ([llength $unrouted_nets] == 0)} {
+  error "design_is_routed returned $routed and listed [llength $unrouted_nets] unrouted nets"
+}
+
+sta::redirect_string_begin
+report_parasitic_annotation -report_unannotated
+set annotation_text [sta::redirect_string_end]
+if {![regexp {(?:^|\n)Found (\d+) partially unannotated drivers\.\n(.*)$} $annotation_text -> \
+    open_count open_text]} {
+  error "report_parasitic_annotation gave no count of partially annotated drivers"
+}
+set open_nets {}
+foreach line [split [string trimright $open_text "\n"] "\n"] {
+  if {[regexp {^ (\S+)$} $line -> driver]} {
+    lappend open_nets [list $driver]
+  } elseif {[regexp {^  (\S+)$} $line -> load] && [llength $open_nets] > 0} {
+    lset open_nets end [concat [lindex $open_nets end] [list $load]]
+  } else {
+    error "cannot read this line of report_parasitic_annotation: $line"
   }
 }
-puts $out "signal_nets $signal_nets"
-puts $out "unrouted_nets $unrouted_nets"
+if {[llength $open_nets] != $open_count} {
+  error "report_parasitic_annotation counted $open_count partially annotated drivers and listed\
+    [llength $open_nets]"
+}
+
+foreach name $unrouted_nets {
+  puts $out "unrouted_net $name"
+}
+puts $out "unrouted_nets [llength $unrouted_nets]"
+foreach entry $open_nets {
+  puts $out "open_net [join $entry]"
+}
+puts $out "open_nets $open_count"
 
 # TIMING PER CORNER
 # Setup and hold include the recovery and removal checks of the asynchronous clears.

@@ -195,7 +195,7 @@ def synth(args):
 
 
 # BLOCK LAYOUTS
-BLOCK_NUMBERS = ["period_ps", "cells", "macros", "area_um2", "signal_nets", "unrouted_nets",
+BLOCK_NUMBERS = ["period_ps", "cells", "macros", "area_um2", "unrouted_nets", "open_nets",
                  "setup_violations", "hold_violations", "max_slew_violations",
                  "max_cap_violations"]
 BLOCK_NUMBERS += [f"{check}_tns_{corner}_ps" for corner in CORNERS for check in ("setup", "hold")]
@@ -215,7 +215,7 @@ def read_signoff(path):
         match = LINE.match(line)
         if not match:
             raise ReportError(f"{path}: cannot parse line: {line}")
-        if match[1] != "unrouted_net":
+        if match[1] not in ("unrouted_net", "open_net"):
             values[match[1]] = match[2]
     for key in ["design"] + BLOCK_NUMBERS + BLOCK_SLACKS + RESET_KEYS + LATENCY_KEYS:
         if key not in values:
@@ -279,6 +279,8 @@ def block_verdict(row):
         misses.append("check_setup")
     if row["unrouted_nets"] > 0:
         misses.append("unrouted")
+    if row["open_nets"] > 0:
+        misses.append("open")
     if row["drc"] > 0:
         misses.append("drc")
     for key in RESET_KEYS:
@@ -297,8 +299,8 @@ def block_verdict(row):
 
 
 def blocks(args):
-    header = ("block", "cells", "area_um2", "routed", "drc", "setup_wc", "hold_wc", "setup_bc",
-              "hold_bc", "rst_max", "rst_min", "clk_bc_min", "peak_gib", "result")
+    header = ("block", "cells", "area_um2", "unrouted", "open", "drc", "setup_wc", "hold_wc",
+              "setup_bc", "hold_bc", "rst_max", "rst_min", "clk_bc_min", "peak_gib", "result")
     rows = []
     failed = False
     for block in args.blocks:
@@ -320,9 +322,9 @@ def blocks(args):
             print(f"error: {block}: check_setup: {problem}", file=sys.stderr)
         result = block_verdict(row)
         failed |= result != "met"
-        routed = f"{row['signal_nets'] - row['unrouted_nets']:.0f}/{row['signal_nets']:.0f}"
-        rows.append((block, f"{row['cells']:.0f}", f"{row['area_um2']:.1f}", routed,
-                     f"{row['drc']}", slack(row["setup_ws_wc_ps"]), slack(row["hold_ws_wc_ps"]),
+        rows.append((block, f"{row['cells']:.0f}", f"{row['area_um2']:.1f}",
+                     f"{row['unrouted_nets']:.0f}", f"{row['open_nets']:.0f}", f"{row['drc']}",
+                     slack(row["setup_ws_wc_ps"]), slack(row["hold_ws_wc_ps"]),
                      slack(row["setup_ws_bc_ps"]), slack(row["hold_ws_bc_ps"]),
                      slack(row["reset_max_slack_ps"]), slack(row["reset_min_slack_ps"]),
                      f"{row['clock_latency_bc_ps'][0]:.2f}", f"{row['peak_gib']:.2f}", result))
