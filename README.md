@@ -192,15 +192,9 @@ constraints and notes on each block are in `doc/implementation.rst`.
   `htd_regs` through registered read ports and the geometry of a job is
   stored at push, so `ctrl_next_cfg` leaves `htd_iter_ctrl` from flops, but
   no assembled timing confirms the fix yet.
-- Two groups of `htd_llr_loader` outputs are not driven from flops.
-  `llr_tready` is the input buffer's ready flop gated by the port's
-  in-service flag, which a register would delay by a cycle after reset. The
-  placement events to the job ring (`loader_regs_finish*`, `_reserve*`,
-  `_free*`, `_unknown_packet`) are decided from the ring's flags of the same
-  cycle, because the specification fixes the cycle of an input error against
-  an abort write. The chain from the ring through the loader and back has a
-  named budget in `syn/constraint.sdc`, which only the assembled timing can
-  confirm.
+- `llr_tready` is the one output of `htd_llr_loader` that is not driven
+  from a flop. It is the input buffer's ready flop gated by the port's
+  in-service flag, which a register would delay by a cycle after reset.
 - A job waits for a hard-decision buffer while the two jobs before it still
   hold both, in output or in the CRC second pass. When a K=40 job of one half
   follows a K=6144 job, the next K=40 job waits 46 cycles beyond its 9-cycle
@@ -231,18 +225,15 @@ constraints and notes on each block are in `doc/implementation.rst`.
   alone. For the same reason `abort_next_at_take` checks the status, order
   and halves of a loaded job aborted near its start, but not its finish
   cycle.
-- A read of the sign-off RTL and testbench against the house rules left
-  these points open. The APB decode flops of `htd_regs` have no reset,
-  because a reset flop would lose a setup phase in the last reset cycle, so
-  they are X in gate-level simulation until the first access. The legal-K
-  check of `htd_job_ring` and the register decode of `htd_regs` use literal
-  values and bit slices where the checker names the same rule. The job
-  ring's read ports keep the `regs_*` names of the unit that holds them, so
-  `loader_ctrl_job_slot` enters the ring as `loader_regs_job_slot`. The
-  checkers build reference values with `%` and `/`, in simulation only.
-  Two loader assertions restate the RTL's own select, and no assertion
-  checks that an abort marks the oldest candidate slot or when a tag
-  reservation ends, which only the top-level tests check.
+- The register decode of `htd_regs` uses literal offsets and bit slices
+  where its checker names the same offsets, and the checkers build reference
+  values with `%` and `/`, in simulation only.
+- `htd_regs` decodes an APB access in its access phase, so that no decode
+  flop is left without reset, and `apb_prdata` is a combinational function
+  of `apb_paddr`. That feed-through has 20% of the period between the two
+  port budgets, and synthesis at S=4 left it +14.5 ps of setup slack before
+  placement (`make synth NUM_SISO=4`). No layout of `htd_regs` on this RTL
+  has been made.
 - Some tests take a rule from the design where the specification gives
   none. The one-cycle lag of the decision behind the last write-back comes
   from the microarchitecture, and the soak accepts either outcome of an
@@ -251,18 +242,18 @@ constraints and notes on each block are in `doc/implementation.rst`.
   `bound_two_step_window` checks the metric spread only where a case file
   of the build's LLR width exists, which leaves it out at (16, 16, 7),
   (16, 64, 5), (4, 32, 8) and (16, 32, 8), all outside CI.
-- `syn/pnr_sta.tcl` counts a signal net as routed when it has any wire, so
-  a net routed to only some of its pins would pass that check. No tool
-  report of open nets is read.
-- The interface specification does not state two behaviours of the RTL. A
-  `STATUS` write clears the sticky bits only when `apb_pstrb[0]` is set, and
-  a one-beat packet for the expected job, which completes it with
-  INPUT_ERROR, also ends every tag reservation.
 - A tag aborted while its job is queued stays reserved until its stale packet
   is dropped or a later job's packet loads. When the stale packet was dropped
   before the loader reached the aborted job, the reservation starts after it
   and lasts until a later job's packet loads, and pushes with that tag are
   rejected meanwhile. This follows the interface specification.
+
+- A push of a tag in the first APB access after the abort of the expected
+  job with that tag, while that job waits for its packet, is accepted,
+  because the tag's reservation starts two cycles after the abort write.
+  The job's stale packet can then load into the new job. This needs a tag
+  reused before its job has completed, which the interface specification
+  rules out.
 
 ## Release status
 
