@@ -124,20 +124,20 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` | no |
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (462/464), 99.5% branches (601/604), 35 of 35 cover points, over the 94 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
 | Deliberate one-line test bugs caught | 30, at most two waived | 27 killed, none waived, 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
-| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,331 cells, 71,763 flops, 191 macros, worst setup slack +153.0 ps, 3.9 GiB peak memory | `make synth` | no |
+| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,331 cells, 71,763 flops, 191 macros, worst setup slack +153.0 ps, 3.9 GiB peak memory, on the RTL before the registered loader events and without `check_setup` | `make synth` | no |
 | Synthesis at S=4, same | 2604 ps | 278,807 cells, 33,932 flops, 37 macros, worst setup slack +14.5 ps, on the feed-through from `apb_paddr` to `apb_prdata`, which has 20% of the period between the two port budgets. Worst path of `htd_regs` (with the job ring) +624.5 ps, of `htd_llr_loader` +1296.0 ps, `check_setup` clean | `make synth NUM_SISO=4` | no |
 | Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 11 of 13 blocks met on the RTL and constraints of this release. The shared part of `htd_siso_array` missed hold at BC by 8.9 ps and max slew on 13 ports in both attempts, and `htd_llr_loader` missed setup at WC by 76.8 ps after global routing in its first layout of this RTL, which was not finished (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
 | Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because the thirteen final layouts do not exist in one tree (Known issues) | `make pnr-interfaces` | no |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` | no |
 
-Every figure in this table is from the RTL of this release. CI runs the
-subset of `dv/tb/tests_params.txt` at (4, 16, 5) and (8, 64, 8)
-(`make test-params`) and the decode tests on the macro models at (4, 32, 6)
-and (8, 64, 8) (`make test-macros`). Lint covers the builds
-(S, W, LLR_WIDTH) = (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6),
-(8, 32, 6), (16, 64, 5), (4, 32, 8) and (16, 32, 8). Throughput limits apply
-to the default build.
+Every figure in this table is from the RTL of this release unless its row
+says otherwise. CI runs the subset of `dv/tb/tests_params.txt` at (4, 16, 5)
+and (8, 64, 8) (`make test-params`) and the decode tests on the macro models
+at (4, 32, 6) and (8, 64, 8) (`make test-macros`). Lint covers the builds
+(S, W, LLR_WIDTH) = (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32,
+6), (16, 64, 5), (4, 32, 8) and (16, 32, 8). Throughput limits apply to the
+default build.
 
 ## Layout
 
