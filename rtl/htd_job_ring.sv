@@ -60,8 +60,8 @@ module htd_job_ring
     logic legal;
     legal = 1'b0;
     for (int unsigned r = 0; r < K_RANGES; r++) begin
-      if ((k >= blk_len_t'(K_RANGE_FIRST[r])) && (k <= blk_len_t'(K_RANGE_LAST[r]))
-          && ((k & blk_len_t'((1 << K_RANGE_STEP_LOG2[r]) - 1)) == '0)) begin
+      if ((k >= blk_len_t'(k_range_first(r))) && (k <= blk_len_t'(k_range_last(r)))
+          && ((k & blk_len_t'((1 << k_range_step_log2(r)) - 1)) == '0)) begin
         legal = 1'b1;
       end
     end

@@ -32,9 +32,28 @@ package htd_pkg;
   // Four ranges, each a multiple of its own step: 40 to 512 in steps of 8, 528 to 1024 in steps of
   // 16, 1056 to 2048 in steps of 32 and 2112 to 6144 in steps of 64.
   localparam int unsigned K_RANGES = 4;
-  localparam int unsigned K_RANGE_FIRST[K_RANGES] = '{K_MIN, 528, 1056, 2112};
-  localparam int unsigned K_RANGE_LAST[K_RANGES] = '{512, 1024, 2048, K_MAX};
-  localparam int unsigned K_RANGE_STEP_LOG2[K_RANGES] = '{3, 4, 5, 6};
+
+  function automatic int unsigned k_range_first(int unsigned range);
+    case (range)
+      0: return K_MIN;
+      1: return 528;
+      2: return 1056;
+      default: return 2112;
+    endcase
+  endfunction
+
+  function automatic int unsigned k_range_last(int unsigned range);
+    case (range)
+      0: return 512;
+      1: return 1024;
+      2: return 2048;
+      default: return K_MAX;
+    endcase
+  endfunction
+
+  function automatic int unsigned k_range_step_log2(int unsigned range);
+    return 3 + range;
+  endfunction
 
   // QUEUE
   localparam int unsigned QUEUE_DEPTH = 16;

@@ -99,8 +99,8 @@ module htd_regs_checker
     logic legal;
     legal = 1'b0;
     for (int unsigned r = 0; r < K_RANGES; r++) begin
-      if ((int'(k) >= K_RANGE_FIRST[r]) && (int'(k) <= K_RANGE_LAST[r])
-          && ((int'(k) % (1 << K_RANGE_STEP_LOG2[r])) == 0)) begin
+      if ((int'(k) >= k_range_first(r)) && (int'(k) <= k_range_last(r))
+          && ((int'(k) % (1 << k_range_step_log2(r))) == 0)) begin
         legal = 1'b1;
       end
     end
