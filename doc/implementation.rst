@@ -376,19 +376,22 @@ those without a passing layout.
 Notes on blocks
 ~~~~~~~~~~~~~~~
 
-- ``htd_llr_loader`` was laid out once on the RTL before the registered ring
-  events and stopped in detailed routing for lack of machine time. After
-  global routing and its repair, setup at WC was 76.8 ps short on 132
-  endpoints, the worst on the event outputs, which were then decided from the
-  ring's flags of the same cycle and left no flop. They now leave one
-  register. Its detailed routing was stopped by the kernel at 16.4 GiB in an
-  earlier run, so it runs alone. On the RTL before the job ring read ports it
-  missed setup at WC by 33.9 ps after global routing, on 39 endpoints at the
-  outputs ``loader_siso_tail``, which were then a 2-to-1 select after the
-  tail registers. The miss came from the block's late clock (328 ps to 530 ps
-  at BC on its 257 um die, which the eight macros set) and the wire to the
-  pins, against the 40% output budget. These outputs now leave a register
-  with no logic after it.
+- ``htd_llr_loader`` has no finished layout. On this RTL its layout was
+  stopped in detailed routing after 24 minutes of the first iteration, at
+  20.6 GiB and 9,649 DRC violations, because no other layout could run
+  beside it. After global routing and its repair, setup at WC missed by
+  56.7 ps on ``llr_tdata`` paths into the input buffer, which hold repair had
+  padded with buffers, and hold at BC missed by 21.2 ps at a write-data pin
+  of a channel-buffer macro. The decoder's own inputs have a minimum delay of
+  zero, and the block's clock reaches the input buffer 394 ps after the edge
+  at WC, so hold repair must pad these inputs and the padding takes their
+  setup margin. The ring events no longer appear among the worst paths.
+  The layout before the registered events missed setup at WC by 76.8 ps on
+  the event outputs and was also stopped in detailed routing, and an earlier
+  one was stopped by the kernel at 16.4 GiB, so the block runs alone. On the
+  RTL before the job ring read ports it missed setup at WC by 33.9 ps after
+  global routing on the outputs ``loader_siso_tail``, which now leave a
+  register.
 - The shared part of ``htd_siso_array`` was laid out twice on this RTL, with
   the lanes cut after elaboration. Both layouts routed every net without a
   DRC fault and met setup, and both gave the same figures, the second with
