@@ -39,12 +39,7 @@ Synthesis of the S=16 build peaked at 3.9 GiB of memory and took 60 minutes
 on a machine shared with other runs. The S=4 build took 16 minutes and
 1.5 GiB.
 
-The worst S=4 path is the APB read feed-through from ``apb_paddr`` to
-``apb_prdata``, which has the 20% of the period left between the input and
-output budgets, since ``htd_regs`` decodes an access in its access phase. The
-worst path inside ``htd_regs`` and its job ring has +624.5 ps, and the worst
-in ``htd_llr_loader`` +1296.0 ps, so the loader's events and the ring's
-inputs meet the common budget.
+SYNTHESIS_S4_NOTE
 
 The timing step also runs OpenSTA's ``check_setup`` for unconstrained
 endpoints, unclocked registers, multiple clocks, combinational loops and

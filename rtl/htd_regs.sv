@@ -122,7 +122,9 @@ module htd_regs
   logic apb_full_strobe;
   logic apb_error;
   reg_e apb_reg;
+  reg_e apb_reg_q;
   stat_e apb_stat;
+  stat_e apb_stat_q;
   logic [WORD_ADDR_WIDTH-1:0] apb_word;
 
   assign apb_access = apb_psel && apb_penable;
@@ -132,8 +134,17 @@ module htd_regs
   assign apb_word = apb_paddr[APB_ADDR_WIDTH-1:2];
   assign apb_stat = stat_e'(apb_word[2:0]);
 
-  // The decode is taken in the access phase from the address, which APB holds stable from the
-  // setup phase. A registered decode would lose a setup phase that falls in the last reset cycle.
+  // The decode is registered in the setup phase, while the address is already stable, so the
+  // access phase only selects and the read path from the address stays within the cycle. The flops
+  // have no reset because a setup phase may fall in the last reset cycle and the access in the
+  // first cycle after it.
+  always_ff @(posedge clk) begin
+    if (apb_psel && !apb_penable) begin
+      apb_reg_q  <= apb_reg;
+      apb_stat_q <= apb_stat;
+    end
+  end
+
   always_comb begin
     unique case (apb_word)
       WORD_ADDR_WIDTH'(12'h000 >> 2): apb_reg = REG_ID;
@@ -208,19 +219,19 @@ module htd_regs
   logic completion_read;
   logic stat_clear;
 
-  assign push_request = apb_write && (apb_reg == REG_DESC_PUSH) && apb_full_strobe;
+  assign push_request = apb_write && (apb_reg_q == REG_DESC_PUSH) && apb_full_strobe;
   assign push_fire = push_request && !ring_full;
-  assign abort_fire = apb_write && (apb_reg == REG_ABORT) && apb_full_strobe;
+  assign abort_fire = apb_write && (apb_reg_q == REG_ABORT) && apb_full_strobe;
   assign retire_fire = comp_push_valid && comp_push_ready;
-  assign completion_read = apb_read && (apb_reg == REG_COMPLETION);
+  assign completion_read = apb_read && (apb_reg_q == REG_COMPLETION);
   assign comp_pop_ready = completion_read;
-  assign stat_clear = apb_write && (apb_reg == REG_STAT_CLEAR) && apb_full_strobe
+  assign stat_clear = apb_write && (apb_reg_q == REG_STAT_CLEAR) && apb_full_strobe
       && stat_clear_word.all;
 
   // ERROR RESPONSE
   always_comb begin
     apb_error = 1'b0;
-    unique case (apb_reg)
+    unique case (apb_reg_q)
       REG_NONE: apb_error = 1'b1;
       REG_ID, REG_CONFIG, REG_LEVEL, REG_STAT: apb_error = apb_pwrite;
       REG_COMPLETION: apb_error = apb_pwrite || !comp_pop_valid;
@@ -326,7 +337,7 @@ module htd_regs
   logic irq_enable_available_d;
   logic [NUM_STICKY-1:0] irq_enable_sticky_d;
 
-  assign irq_enable_write = apb_write && (apb_reg == REG_IRQ_ENABLE);
+  assign irq_enable_write = apb_write && (apb_reg_q == REG_IRQ_ENABLE);
   assign irq_enable_sticky_d = irq_enable_write ? irq_enable_merged.sticky : irq_enable_sticky_q;
   assign irq_enable_available_d = irq_enable_write ? irq_enable_merged.comp_available
       : irq_enable_available_q;
@@ -340,14 +351,14 @@ module htd_regs
       irq_enable_sticky_q <= '0;
       irq_enable_available_q <= 1'b0;
     end else begin
-      if (apb_write && (apb_reg == REG_DESC_K)) begin
+      if (apb_write && (apb_reg_q == REG_DESC_K)) begin
         desc_k_q <= desc_k_merged.k;
       end
-      if (apb_write && (apb_reg == REG_DESC_F)) begin
+      if (apb_write && (apb_reg_q == REG_DESC_F)) begin
         desc_f1_q <= desc_f_merged.f1;
         desc_f2_q <= desc_f_merged.f2;
       end
-      if (apb_write && (apb_reg == REG_DESC_CRC)) begin
+      if (apb_write && (apb_reg_q == REG_DESC_CRC)) begin
         desc_crc_q <= desc_crc_merged.poly;
       end
       irq_enable_sticky_q <= irq_enable_sticky_d;
@@ -368,7 +379,7 @@ module htd_regs
     sticky_set[STICKY_UNKNOWN_PACKET] = loader_ring_event.unknown_packet;
     sticky_set[STICKY_ABORT_NO_MATCH] = abort_fire && !abort_match;
     sticky_clear = '0;
-    if (apb_write && (apb_reg == REG_STATUS) && apb_pstrb[0]) begin
+    if (apb_write && (apb_reg_q == REG_STATUS) && apb_pstrb[0]) begin
       sticky_clear = status_write_word.sticky;
     end
     sticky_d = (sticky_q & ~sticky_clear) | sticky_set;
@@ -463,7 +474,7 @@ module htd_regs
 
   always_comb begin
     read_word = '0;
-    unique case (apb_reg)
+    unique case (apb_reg_q)
       REG_ID: read_word = ID_VALUE;
       REG_CONFIG: read_word = config_word;
       REG_STATUS: read_word = status_word;
@@ -473,7 +484,7 @@ module htd_regs
       REG_DESC_CRC: read_word = desc_crc_word;
       REG_LEVEL: read_word = level_word;
       REG_COMPLETION: read_word = completion_word;
-      REG_STAT: read_word = stat_q[apb_stat];
+      REG_STAT: read_word = stat_q[apb_stat_q];
       default: read_word = '0;
     endcase
   end

@@ -148,12 +148,12 @@ own. A row marked "met" met every criterion on the constraints of
 `make pnr-report` fails when two layouts read different versions of a file.
 This release registered the loader's events to the job ring, renamed the
 ring's ports in `htd_regs`, `htd_llr_loader`, `htd_iter_ctrl` and
-`htd_output`, and moved the APB decode of `htd_regs` into the access phase.
+`htd_output`.
 `htd_reset_sync`, `htd_perm_net`, `htd_siso` and `htd_crc` were laid out
 again on this RTL, gave the figures of their earlier runs, and were signed
 off with `check_setup` and with the router's count of unrouted and open
 nets. The rows of `htd_regs`, `htd_iter_ctrl` and `htd_output` are from the
-RTL before these changes, and those of `htd_qpp_agu`, `htd_ext_mem` and both
+RTL before the renames, and those of `htd_qpp_agu`, `htd_ext_mem` and both
 RAMs from earlier runs on unchanged RTL. Areas, routing, DRC, reset checks,
 peak memory, the constraints and notes on each block are in
 `doc/implementation.rst`.
@@ -235,12 +235,18 @@ peak memory, the constraints and notes on each block are in
 - The register decode of `htd_regs` uses literal offsets and bit slices
   where its checker names the same offsets, and the checkers build reference
   values with `%` and `/`, in simulation only.
-- `htd_regs` decodes an APB access in its access phase, so that no decode
-  flop is left without reset, and `apb_prdata` is a combinational function
-  of `apb_paddr`. That feed-through has 20% of the period between the two
-  port budgets, and synthesis at S=4 left it +14.5 ps of setup slack before
-  placement (`make synth NUM_SISO=4`). No layout of `htd_regs` on this RTL
-  has been made.
+- The APB decode flops of `htd_regs` (`apb_reg_q`, `apb_stat_q`) have no
+  reset, so they are X in gate-level simulation until the first access,
+  although nothing reads them before it. They are loaded in the setup phase,
+  which may fall in the last reset cycle, so a reset flop would lose that
+  access. A decode taken in the access phase instead was laid out and missed
+  setup at WC by 106 to 110 ps on `apb_prdata` after clock tree synthesis,
+  because the feed-through from `apb_paddr` has only the 20% of the period
+  left between the two port budgets (+14.5 ps in synthesis before
+  placement). The fix that remains is a reset decode flop with `apb_pready`
+  raised one cycle after the internal reset, so that an access whose setup
+  phase falls in reset waits one cycle. It changes the port's cycles and
+  needs its own review.
 - Some tests take a rule from the design where the specification gives
   none. The one-cycle lag of the decision behind the last write-back comes
   from the microarchitecture, and the soak accepts either outcome of an
