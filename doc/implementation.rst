@@ -30,16 +30,19 @@ top.
      - 191
      - +153.0
    * - S=4
-     - 278,807
-     - 33,932
+     - 281,951
+     - 33,939
      - 37
-     - +14.5
+     - +116.2
 
 Synthesis of the S=16 build peaked at 3.9 GiB of memory and took 60 minutes
 on a machine shared with other runs. The S=4 build took 16 minutes and
 1.5 GiB.
 
-SYNTHESIS_S4_NOTE
+At S=4 the worst path inside ``htd_regs`` and its job ring has +488.9 ps and
+the worst in ``htd_llr_loader`` +1321.4 ps, so the loader's events and the
+ring's inputs meet the common budget. The worst path of the build is the APB
+read feed-through from ``apb_pwrite`` to ``apb_prdata`` (+116.2 ps).
 
 The timing step also runs OpenSTA's ``check_setup`` for unconstrained
 endpoints, unclocked registers, multiple clocks, combinational loops and
@@ -160,8 +163,13 @@ Layout
 ------
 
 ``make pnr BLOCK=<unit>`` lays out one block of the S=4 build from
-``syn/config.mk`` and ``syn/constraint.sdc``, with sign-off timing at both
-corners. The blocks are the top-level units, the SISO array as one
+``syn/config.mk``, the block's own settings in ``syn/blocks/`` and
+``syn/constraint.sdc``, with sign-off timing at both corners. Before the flow
+starts, ``syn/inputs.py`` records a hash of every source file of the block's
+hierarchy and of the settings and scripts the flow reads. ``make pnr-report``
+and ``make pnr-interfaces`` fail when a block has no record or when a file
+that several blocks read has different hashes, so the layouts of one tree
+come from one version of every shared file. The blocks are the top-level units, the SISO array as one
 ``htd_siso`` lane plus the array's shared part, and the hard-decision and
 extrinsic RAMs of ``htd_ext_mem`` on their own. A lane keeps its window
 buffer and alpha stack, which are register-file macros.
@@ -169,7 +177,11 @@ buffer and alpha stack, which are register-file macros.
 A block meets when every net is routed, DRC is clean, ``check_setup`` lists
 no problem, no setup, hold, recovery or removal slack is negative at WC or BC,
 and no slew or capacitance limit is violated. One parasitics file, extracted
-with the platform's RC values, serves both corners. ``make pnr-report``
+with the platform's RC values, serves both corners. The sign-off counts the
+nets that OpenROAD's ``design_is_routed`` lists as unrouted, and the open
+nets, which OpenSTA's ``report_parasitic_annotation`` lists as drivers whose
+extracted network misses a load pin, and fails when either count is not
+zero or cannot be read. ``make pnr-report``
 prints one row per laid-out block and fails on a missing report or section,
 a report older than the block's final layout or a missed criterion.
 
@@ -265,14 +277,14 @@ with ``check_setup`` clean on each.
      -
      - setup missed at WC after global routing, stopped in detailed routing
    * - ``htd_iter_ctrl``
-     - 2,354
-     - 279.1
+     - 2,349
+     - 278.3
      - all
      - 0
-     - +135.1 / +12.0
-     - +345.2 / +18.8
-     - +1243.9 / +18.8
-     - 2.06
+     - +162.5 / +14.0
+     - +356.9 / +6.8
+     - +1310.9 / +6.8
+     - 1.29
      - met
    * - ``htd_qpp_agu``
      - 2,967
@@ -362,7 +374,7 @@ with ``check_setup`` clean on each.
      - +1093.7 / +10.6
      - +1356.7 / +7.4
      - +1438.0 / +13.7
-     - 3.02
+     - 2.15
      - met
 
 ``make pnr-report`` reads every block of the table and fails, as it must, on
@@ -509,7 +521,8 @@ Gate-level checks
 -----------------
 
 Both checks run on the netlist that ``make synth`` writes for the same
-build, here the S=4 netlist of this RTL.
+build. The reset check ran on the S=4 netlist of this RTL, and the decode
+test on the S=4 netlist of the RTL before the registered loader events.
 
 .. list-table::
    :header-rows: 1

@@ -125,11 +125,11 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (462/464), 99.5% branches (601/604), 35 of 35 cover points, over the 94 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
 | Deliberate one-line test bugs caught | 30, at most two waived | 27 killed, none waived, 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,331 cells, 71,763 flops, 191 macros, worst setup slack +153.0 ps, 3.9 GiB peak memory, on the RTL before the registered loader events and without `check_setup` | `make synth` | no |
-| Synthesis at S=4, same | 2604 ps | 278,807 cells, 33,932 flops, 37 macros, worst setup slack +14.5 ps, on the feed-through from `apb_paddr` to `apb_prdata`, which has 20% of the period between the two port budgets. Worst path of `htd_regs` (with the job ring) +624.5 ps, of `htd_llr_loader` +1296.0 ps, `check_setup` clean | `make synth NUM_SISO=4` | no |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 8 of 13 blocks met on the RTL of this release or on unchanged RTL, and `htd_regs`, `htd_iter_ctrl` and `htd_output` met on the RTL before this release's renames and APB decode. The shared part of `htd_siso_array` missed hold at BC by 8.9 ps and max slew on 13 ports in both attempts, and no layout of `htd_llr_loader` has finished (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
+| Synthesis at S=4, same | 2604 ps | 281,951 cells, 33,939 flops, 37 macros, worst setup slack +116.2 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean. Worst path of `htd_regs` with the job ring +488.9 ps, of `htd_llr_loader` +1321.4 ps | `make synth NUM_SISO=4` | no |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 10 of 13 blocks met on the RTL of this release or on unchanged RTL, and `htd_regs` met on the RTL before this release's renames. The shared part of `htd_siso_array` missed hold at BC by 8.9 ps and max slew on 13 ports in both attempts, and no layout of `htd_llr_loader` has finished (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
 | Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because the thirteen final layouts do not exist in one tree (Known issues) | `make pnr-interfaces` | no |
-| One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
-| Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` | no |
+| One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports, on the netlist of the RTL before the registered loader events. Not run on the netlist of this RTL | `make gate-test NUM_SISO=4` | no |
+| Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0), on the netlist of this RTL | `make gate-reset NUM_SISO=4` | no |
 
 Every figure in this table is from the RTL of this release unless its row
 says otherwise. CI runs the subset of `dv/tb/tests_params.txt` at (4, 16, 5)
@@ -146,24 +146,25 @@ The S=4 build is laid out unit by unit, with the SISO array split into one
 own. A row marked "met" met every criterion on the constraints of
 `syn/constraint.sdc`. Each layout records a hash of the files it read, and
 `make pnr-report` fails when two layouts read different versions of a file.
-This release registered the loader's events to the job ring, renamed the
+This release registered the loader's events to the job ring and renamed the
 ring's ports in `htd_regs`, `htd_llr_loader`, `htd_iter_ctrl` and
-`htd_output`.
-`htd_reset_sync`, `htd_perm_net`, `htd_siso` and `htd_crc` were laid out
-again on this RTL, gave the figures of their earlier runs, and were signed
-off with `check_setup` and with the router's count of unrouted and open
-nets. The rows of `htd_regs`, `htd_iter_ctrl` and `htd_output` are from the
-RTL before the renames, and those of `htd_qpp_agu`, `htd_ext_mem` and both
-RAMs from earlier runs on unchanged RTL. Areas, routing, DRC, reset checks,
-peak memory, the constraints and notes on each block are in
-`doc/implementation.rst`.
+`htd_output`. `htd_iter_ctrl` and `htd_output` were laid out on the RTL of
+this release and signed off with `check_setup` and with the router's count
+of unrouted and open nets (`syn/pnr_sta.tcl`). `htd_reset_sync`,
+`htd_perm_net`, `htd_siso` and `htd_crc` were laid out again on this
+release's RTL before its package gave the block-size ranges as functions,
+which changes none of their logic, and gave exactly the figures of their
+earlier runs. The row of `htd_regs` is from the RTL before the renames, and
+those of `htd_qpp_agu`, `htd_ext_mem` and both RAMs from earlier runs on
+unchanged RTL. Areas, routing, DRC, reset checks, peak memory, the
+constraints and notes on each block are in `doc/implementation.rst`.
 
 | Block | Cells | WC setup / hold (ps) | BC setup / hold (ps) | Result |
 |---|---|---|---|---|
 | `htd_reset_sync`, two ports | 25 | +1358.7 / +17.3 | +1469.4 / +6.0 | met |
 | `htd_regs` | 19,878 | +29.0 / +52.0 | +292.1 / +28.6 | met |
 | `htd_llr_loader` | 28,312 at synthesis | -56.7 after global routing | hold -21.2 after global routing | stopped in detailed routing, with 9,649 DRC violations at 20.6 GiB in the first iteration |
-| `htd_iter_ctrl` | 2,354 | +135.1 / +12.0 | +345.2 / +18.8 | met |
+| `htd_iter_ctrl` | 2,349 | +162.5 / +14.0 | +356.9 / +6.8 | met |
 | `htd_qpp_agu` | 2,967 | +1007.7 / +9.2 | +1319.4 / +14.6 | met |
 | `htd_perm_net` | 17,204 | +854.4 / +61.3 | +1216.7 / +39.3 | met |
 | `htd_siso` | 38,812 | +55.6 / +101.4 | +822.6 / +23.4 | met |
@@ -189,8 +190,7 @@ peak memory, the constraints and notes on each block are in
   against the zero minimum delay of the decoder's own inputs and the block's
   late clock (394 ps at WC), and hold at BC missed by 21.2 ps at a write-data
   pin of a channel-buffer macro. The ring events no longer appear among its
-  worst paths. `htd_regs`, `htd_iter_ctrl` and `htd_output` need layouts of
-  this RTL.
+  worst paths. `htd_regs` needs a layout of this RTL.
 - The assembled S=4 layout has not been timed (`make pnr-interfaces`),
   because the thirteen final layouts do not exist in one tree. The earlier
   check of the connections between blocks, on the layouts of the RTL before
@@ -273,13 +273,15 @@ peak memory, the constraints and notes on each block are in
 Every feature of the specification is built and tested at the top level (the
 table "Features and their tests" in `doc/verification.rst`), and the
 known-issues list holds no data corruption and no hang. The coding loss meets
-its target at both sizes and both seeds, and the gate-level checks pass on
-the S=4 netlist of this RTL. The release is not named 1.0, because these
+its target at both sizes and both seeds, and the gate-level reset check
+passes on the S=4 netlist of this RTL. The release is not named 1.0, because these
 are missing:
 
 - a finished layout of `htd_llr_loader` on this RTL (best: -56.7 ps of setup
-  at WC and -21.2 ps of hold at BC after global routing), and layouts of
-  `htd_regs`, `htd_iter_ctrl` and `htd_output` on this RTL
+  at WC and -21.2 ps of hold at BC after global routing), and a layout of
+  `htd_regs` on this RTL
 - a layout of the shared part of `htd_siso_array` that meets hold at BC and
   the slew limit (best: -8.9 ps of hold at BC, 13 ports over the slew limit)
 - a run of `make pnr-interfaces` on the thirteen final layouts in one tree
+- `make gate-test` on the S=4 netlist of this RTL, and `make synth` at S=16
+  with `check_setup` on this RTL
