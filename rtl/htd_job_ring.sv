@@ -2,7 +2,9 @@
 
 module htd_job_ring
   import htd_pkg::*;
-(
+#(
+    localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -24,6 +26,7 @@ module htd_job_ring
     output tag_t  [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
     output logic  [QUEUE_DEPTH-1:0] ring_loader_slot_done,
     output logic  [QUEUE_DEPTH-1:0] ring_slot_abort,
+    output logic  [   NUM_TAGS-1:0] ring_loader_reserved,
     output qptr_t                   ring_loader_tail,
 
     // READ PORTS
@@ -46,8 +49,6 @@ module htd_job_ring
     input slot_t       ctrl_ring_decide_slot
 );
 
-  localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH;
-
   typedef struct packed {
     job_status_e  status;
     half_count_t  halves;
@@ -60,8 +61,13 @@ module htd_job_ring
     logic legal;
     legal = 1'b0;
     for (int unsigned r = 0; r < K_RANGES; r++) begin
-      if ((k >= blk_len_t'(k_range_first(r))) && (k <= blk_len_t'(k_range_last(r)))
-          && ((k & blk_len_t'((1 << k_range_step_log2(r)) - 1)) == '0)) begin
+      if ((k >= blk_len_t'(k_range_first(
+              r
+          ))) && (k <= blk_len_t'(k_range_last(
+              r
+          ))) && ((k & blk_len_t'((1 << k_range_step_log2(
+              r
+          )) - 1)) == '0)) begin
         legal = 1'b1;
       end
     end
@@ -125,6 +131,7 @@ module htd_job_ring
   // PUSH VALIDATION AND GEOMETRY
   logic push_fire;
   logic push_reject;
+  logic push_reserved;
   geom_t push_geom;
   result_t push_result;
   blk_len_t push_k;
@@ -137,8 +144,7 @@ module htd_job_ring
   assign push_f2 = apb_ring_push_desc.f2;
   assign push_reject = !k_legal(
       push_k
-  ) || !push_f1[0] || push_f2[0] || (push_f1 >= push_k) || (push_f2 >= push_k) ||
-      reserved_q[apb_ring_push_desc.tag];
+  ) || !push_f1[0] || push_f2[0] || (push_f1 >= push_k) || (push_f2 >= push_k) || push_reserved;
   assign push_geom = job_geometry(push_k);
 
   always_comb begin
@@ -165,6 +171,11 @@ module htd_job_ring
   assign reserve_valid = loader_ring_event.reserve_valid
       || (loader_abort_meets_error && loader_ring_event.finish_queued);
   assign reserve_tag = loader_ring_event.reserve_tag;
+
+  // A push sees a reservation from the cycle in which it is made, as the
+  // loader does, so that no job takes the tag of a stale packet on its way.
+  assign push_reserved = reserved_q[apb_ring_push_desc.tag]
+      || (reserve_valid && (reserve_tag == apb_ring_push_desc.tag));
 
   always_comb begin
     loader_finish = loader_ring_event.finish;
@@ -378,6 +389,7 @@ module htd_job_ring
 
   assign ring_loader_slot_done = slot_done_q;
   assign ring_slot_abort = slot_abort_q;
+  assign ring_loader_reserved = reserved_q;
   assign ring_loader_tail = tail_q;
   assign ring_loader_cur = loader_cur_q;
   assign ring_loader_next = loader_next_q;

@@ -2,7 +2,9 @@
 
 module htd_llr_loader
   import htd_pkg::*;
-(
+#(
+    localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH
+) (
     input logic clk,
     input logic rst_n,
     input logic reset_loader_in_service,
@@ -18,6 +20,7 @@ module htd_llr_loader
     input  tag_t        [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
     input  logic        [QUEUE_DEPTH-1:0] ring_loader_slot_done,
     input  logic        [QUEUE_DEPTH-1:0] ring_slot_abort,
+    input  logic        [   NUM_TAGS-1:0] ring_loader_reserved,
     input  qptr_t                         ring_loader_tail,
     output slot_t                         loader_ring_read_slot,
     input  load_entry_t                   ring_loader_cur,
@@ -124,6 +127,7 @@ module htd_llr_loader
       .ring_loader_slot_tag     (ring_loader_slot_tag),
       .ring_loader_slot_done    (ring_loader_slot_done),
       .ring_slot_abort          (ring_slot_abort),
+      .ring_loader_reserved     (ring_loader_reserved),
       .ring_loader_tail         (ring_loader_tail),
       .loader_ring_read_slot    (loader_ring_read_slot),
       .ring_loader_cur          (ring_loader_cur),

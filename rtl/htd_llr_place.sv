@@ -4,7 +4,8 @@ module htd_llr_place
   import htd_pkg::*;
 #(
     localparam int unsigned PLANE_WIDTH = 2,
-    localparam int unsigned NUM_SIDES   = 2
+    localparam int unsigned NUM_SIDES   = 2,
+    localparam int unsigned NUM_TAGS    = 2 ** TAG_WIDTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,7 @@ module htd_llr_place
     input  tag_t        [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
     input  logic        [QUEUE_DEPTH-1:0] ring_loader_slot_done,
     input  logic        [QUEUE_DEPTH-1:0] ring_slot_abort,
+    input  logic        [   NUM_TAGS-1:0] ring_loader_reserved,
     input  qptr_t                         ring_loader_tail,
     output slot_t                         loader_ring_read_slot,
     input  load_entry_t                   ring_loader_cur,
@@ -82,6 +84,8 @@ module htd_llr_place
   slot_t [NUM_SIDES-1:0] side_slot_d;
   logic loaded_q;  // side state follows the last row writes by a cycle
   side_t loaded_side_q;
+  logic [QUEUE_DEPTH-1:0] stale_q;  // stale packet dropped before the job's step
+  logic [QUEUE_DEPTH-1:0] stale_d;
 
   // EXPECTED JOB
   // The ring registers the entries of the slot read in the last cycle and of
@@ -101,9 +105,17 @@ module htd_llr_place
   assign expected_abort = ring_slot_abort[expected_slot];
   assign expected_live  = expected_valid && !expected_done && !expected_abort;
 
-  // LATER JOB WITH THE BEAT TAG
+  // OLDEST JOB NOT YET REACHED WITH THE BEAT TAG
+  // A packet belongs to the oldest job from the expected one on that has its
+  // tag and was not rejected. If firmware aborted that job, the packet is its
+  // stale packet.
   qptr_t waiting_count;
-  logic [QUEUE_DEPTH-1:0] later_hit;
+  logic [QUEUE_DEPTH-1:0] claim_hit;
+  logic [QUEUE_DEPTH-1:0] claim_hit_upper;
+  logic [QUEUE_DEPTH-1:0] claim_pick_from;
+  logic [QUEUE_DEPTH-1:0] claim_onehot;
+  logic claim_valid;
+  logic claim_aborted;
   logic later_match;
 
   assign waiting_count = ring_loader_tail - expected_q;
@@ -112,15 +124,42 @@ module htd_llr_place
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
       slot_t distance;
       distance = slot_t'(i) - expected_slot;
-      later_hit[i] = (distance != '0)
-          && (qptr_t'(distance) < waiting_count)
+      claim_hit[i] = (qptr_t'(distance) < waiting_count)
           && !ring_loader_slot_done[i]
-          && !ring_slot_abort[i]
           && (ring_loader_slot_tag[i] == fifo_place_tag);
+      claim_hit_upper[i] = claim_hit[i] && (slot_t'(i) >= expected_slot);
     end
   end
 
-  assign later_match = |later_hit;
+  // Slots at or above the expected slot are older than slots below it.
+  assign claim_pick_from = (|claim_hit_upper) ? claim_hit_upper : claim_hit;
+  assign claim_onehot = claim_pick_from & (~claim_pick_from + 1'b1);
+  assign claim_valid = |claim_hit;
+  assign claim_aborted = |(claim_onehot & ring_slot_abort);
+  assign later_match = claim_valid && !claim_aborted && !claim_onehot[expected_slot];
+
+  // RESERVED TAG OF THE HEAD BEAT
+  // The ring applies the loader's event a cycle after the decision, so the
+  // event register is applied here as well to see the reservations one cycle
+  // earlier. A reservation wins over a free of the same tag, as in the ring.
+  load_event_t event_q;
+  logic event_reserve;
+  logic head_reserved;
+
+  assign event_reserve = event_q.reserve_valid
+      || (event_q.finish_valid && event_q.finish_queued
+          && (event_q.finish.status == STATUS_INPUT_ERROR)
+          && ring_slot_abort[event_q.finish.slot]);
+
+  always_comb begin
+    head_reserved = ring_loader_reserved[fifo_place_tag];
+    if (event_q.free_all || (event_q.free_valid && (event_q.free_tag == fifo_place_tag))) begin
+      head_reserved = 1'b0;
+    end
+    if (event_reserve && (event_q.reserve_tag == fifo_place_tag)) begin
+      head_reserved = 1'b1;
+    end
+  end
 
   // PLACEMENT DECISION
   logic tag_expected;
@@ -133,6 +172,8 @@ module htd_llr_place
   logic free_valid;
   logic free_all;
   logic unknown_packet;
+  logic stale_claim;
+  logic queued_abort_step;
   logic load_start;
   logic load_step;
   logic load_fail;
@@ -152,6 +193,8 @@ module htd_llr_place
     free_valid = 1'b0;
     free_all = 1'b0;
     unknown_packet = 1'b0;
+    stale_claim = 1'b0;
+    queued_abort_step = 1'b0;
     load_start = 1'b0;
     load_step = 1'b0;
     load_fail = 1'b0;
@@ -203,7 +246,7 @@ module htd_llr_place
         finish_valid = 1'b1;
         finish_status = STATUS_ABORTED;
         finish_queued = 1'b1;
-        reserve_valid = 1'b1;
+        queued_abort_step = 1'b1;
       end
 
       if (fifo_place_valid && (state_q == PLACE_DROP)) begin
@@ -218,6 +261,16 @@ module htd_llr_place
       end else if (fifo_place_valid && !fifo_place_sop) begin
         place_fifo_pop = 1'b1;
         unknown_packet = 1'b1;
+      end else if (fifo_place_valid && (head_reserved || (claim_valid && claim_aborted))) begin
+        // Stale packet of an aborted job, dropped with or without an expected
+        // job so that it can never wait at the head.
+        place_fifo_pop = 1'b1;
+        unknown_packet = 1'b1;
+        free_valid = head_reserved;
+        stale_claim = !head_reserved;
+        if (!fifo_place_last) begin
+          state_d = PLACE_DROP;
+        end
       end else if (fifo_place_valid && expected_live && side_free) begin
         if (tag_expected) begin
           // Every tag reserved so far belongs to an older job.
@@ -238,12 +291,35 @@ module htd_llr_place
         end else begin
           place_fifo_pop = 1'b1;
           unknown_packet = 1'b1;
-          free_valid = 1'b1;  // no effect on a tag that is not reserved
           if (!fifo_place_last) begin
             state_d = PLACE_DROP;
           end
         end
       end
+    end
+
+    // A job whose stale packet was dropped reserves nothing at its step.
+    reserve_valid = queued_abort_step && !stale_q[expected_slot]
+        && !(stale_claim && claim_onehot[expected_slot]);
+  end
+
+  // STALE PACKETS OF PENDING ABORTS
+
+  always_comb begin
+    stale_d = stale_q;
+    if (stale_claim) begin
+      stale_d = stale_d | claim_onehot;
+    end
+    if (advance) begin
+      stale_d[expected_slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else begin
+      stale_q <= stale_d;
     end
   end
 
@@ -340,7 +416,6 @@ module htd_llr_place
   // RING EVENT
   // The ring applies each decision in the cycle after it, from this register.
   load_event_t event_d;
-  load_event_t event_q;
 
   always_comb begin
     event_d = '0;

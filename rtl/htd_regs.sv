@@ -3,7 +3,9 @@
 module htd_regs
   import htd_pkg::*;
   import htd_regs_pkg::*;
-(
+#(
+    localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH
+) (
     input logic clk,
     input logic rst_n,
     input logic reset_regs_in_service,
@@ -25,6 +27,7 @@ module htd_regs
     output tag_t        [QUEUE_DEPTH-1:0] ring_loader_slot_tag,
     output logic        [QUEUE_DEPTH-1:0] ring_loader_slot_done,
     output logic        [QUEUE_DEPTH-1:0] ring_slot_abort,
+    output logic        [   NUM_TAGS-1:0] ring_loader_reserved,
     output qptr_t                         ring_loader_tail,
     input  slot_t                         loader_ring_read_slot,
     output load_entry_t                   ring_loader_cur,
@@ -279,6 +282,7 @@ module htd_regs
       .ring_loader_slot_tag    (ring_loader_slot_tag),
       .ring_loader_slot_done   (ring_loader_slot_done),
       .ring_slot_abort         (ring_slot_abort),
+      .ring_loader_reserved    (ring_loader_reserved),
       .ring_loader_tail        (ring_loader_tail),
       .loader_ring_read_slot   (loader_ring_read_slot),
       .ring_loader_cur         (ring_loader_cur),

@@ -39,6 +39,7 @@ module htd_turbo_decoder
   localparam int unsigned PORT_APB = 0;
   localparam int unsigned PORT_LLR = 1;
   localparam int unsigned NUM_PORTS = 2;
+  localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH;
 
   logic rst_n_sync;
   logic [NUM_PORTS-1:0] reset_in_service;
@@ -47,6 +48,7 @@ module htd_turbo_decoder
   tag_t [QUEUE_DEPTH-1:0] ring_loader_slot_tag;
   logic [QUEUE_DEPTH-1:0] ring_loader_slot_done;
   logic [QUEUE_DEPTH-1:0] ring_slot_abort;
+  logic [NUM_TAGS-1:0] ring_loader_reserved;
   qptr_t ring_loader_tail;
   slot_t loader_ring_read_slot;
   load_entry_t ring_loader_cur;
@@ -151,6 +153,7 @@ module htd_turbo_decoder
       .ring_loader_slot_tag    (ring_loader_slot_tag),
       .ring_loader_slot_done   (ring_loader_slot_done),
       .ring_slot_abort         (ring_slot_abort),
+      .ring_loader_reserved    (ring_loader_reserved),
       .ring_loader_tail        (ring_loader_tail),
       .loader_ring_read_slot   (loader_ring_read_slot),
       .ring_loader_cur         (ring_loader_cur),
@@ -181,6 +184,7 @@ module htd_turbo_decoder
       .ring_loader_slot_tag     (ring_loader_slot_tag),
       .ring_loader_slot_done    (ring_loader_slot_done),
       .ring_slot_abort          (ring_slot_abort),
+      .ring_loader_reserved     (ring_loader_reserved),
       .ring_loader_tail         (ring_loader_tail),
       .loader_ring_read_slot    (loader_ring_read_slot),
       .ring_loader_cur          (ring_loader_cur),

@@ -9,7 +9,8 @@ module htd_llr_loader_checker
     localparam int unsigned NUM_SIDES = 2,
     localparam int unsigned PAIR_SEL_WIDTH = $clog2(CH_PAIRS_PER_ROW),
     localparam int unsigned FIFO_DEPTH = 2,
-    localparam int unsigned FIFO_COUNT_WIDTH = $clog2(FIFO_DEPTH + 1)
+    localparam int unsigned FIFO_COUNT_WIDTH = $clog2(FIFO_DEPTH + 1),
+    localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -267,9 +268,9 @@ module htd_llr_loader_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ring_event.finish_valid |-> (ring_event.reserve_tag == decision_job_tag_q));
 
-  a_reserve_or_free :
+  a_reserve_or_free_all :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(ring_event.reserve_valid && (ring_event.free_valid || ring_event.free_all)));
+    !(ring_event.reserve_valid && ring_event.free_all));
 
   a_free_on_dropped_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -280,11 +281,117 @@ module htd_llr_loader_checker
     qptr_t'(ring_loader_tail - place_expected) <= qptr_t'(QUEUE_DEPTH));
 
   // TAG RESERVATIONS
-  // A job aborted while queued reserves its tag when it finishes. A sop beat
-  // dropped for a tag that matches no waiting job ends the reservation of
-  // that tag, and the first beat placed into the expected job ends every
-  // reservation. A job that placed a beat, the beat of its own decision cycle
-  // included, is not queued.
+  // The ring applies each event a cycle after the decision. The loader sees
+  // the reservations with the event of its last decision applied, which is
+  // the view that decides a stale packet.
+  logic [NUM_TAGS-1:0] reserved_tags_q;
+  logic event_reserve;
+  logic head_reserved_view;
+
+  assign event_reserve = ring_event.reserve_valid
+      || (ring_event.finish_valid && ring_event.finish_queued
+          && (ring_event.finish.status == STATUS_INPUT_ERROR)
+          && ring_slot_abort[ring_event.finish.slot]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_tags_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        if (event_reserve && (ring_event.reserve_tag == tag_t'(t))) begin
+          reserved_tags_q[t] <= 1'b1;
+        end else if (ring_event.free_all
+            || (ring_event.free_valid && (ring_event.free_tag == tag_t'(t)))) begin
+          reserved_tags_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    head_reserved_view = reserved_tags_q[head_tag];
+    if (ring_event.free_all || (ring_event.free_valid && (ring_event.free_tag == head_tag))) begin
+      head_reserved_view = 1'b0;
+    end
+    if (event_reserve && (ring_event.reserve_tag == head_tag)) begin
+      head_reserved_view = 1'b1;
+    end
+  end
+
+  // STALE PACKETS
+  // A sop beat belongs to the oldest job from the expected one on that has
+  // its tag and was not rejected. When that job is aborted, or the tag is
+  // reserved, the packet is stale: it is dropped whether or not a job waits,
+  // and a job whose stale packet went before its finish reserves nothing.
+  logic claim_found;
+  slot_t claim_slot;
+  logic claim_aborted;
+  logic stale_view;
+  logic expected_live;
+  logic [QUEUE_DEPTH-1:0] stale_marks_q;
+
+  always_comb begin
+    claim_found = 1'b0;
+    claim_slot  = '0;
+    for (int unsigned d = 0; d < QUEUE_DEPTH; d++) begin
+      slot_t slot;
+      slot = expected_slot + slot_t'(d);
+      if (!claim_found && (qptr_t'(d) < qptr_t'(ring_loader_tail - place_expected))
+          && !ring_loader_slot_done[slot] && (ring_loader_slot_tag[slot] == head_tag)) begin
+        claim_found = 1'b1;
+        claim_slot  = slot;
+      end
+    end
+  end
+
+  assign claim_aborted = claim_found && ring_slot_abort[claim_slot];
+  assign stale_view = head_reserved_view || claim_aborted;
+  assign expected_live = expected_waiting && job_waiting[expected_slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_marks_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+        if (ring_event.finish_valid && (ring_event.finish.slot == slot_t'(i))) begin
+          stale_marks_q[i] <= 1'b0;
+        end
+      end
+      if (place_fifo_pop && head_sop && !head_reserved_view && claim_aborted) begin
+        stale_marks_q[claim_slot] <= 1'b1;
+      end
+    end
+  end
+
+  logic decision_reserved_q;
+  logic decision_claim_aborted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_reserved_q <= 1'b0;
+      decision_claim_aborted_q <= 1'b0;
+    end else begin
+      decision_reserved_q <= head_reserved_view;
+      decision_claim_aborted_q <= claim_aborted;
+    end
+  end
+
+  // A stale sop beat waits at the head at most for the end of a load or drop.
+  a_stale_sop_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fifo_place_valid && head_sop && stale_view) |-> ##[0:1] place_fifo_pop);
+
+  // A packet ahead of its own descriptor is held.
+  a_sop_held_without_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fifo_place_valid && head_sop && !stale_view && !expected_live) |-> !place_fifo_pop);
+
+  a_stale_sop_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (place_fifo_pop && head_sop && stale_view) |=> ring_event.unknown_packet);
+
+  // A job that placed a beat, the beat of its own decision cycle included, is
+  // not queued.
   logic first_beat_placed;
   logic sop_dropped;
   logic job_started;
@@ -310,14 +417,17 @@ module htd_llr_loader_checker
   a_reserve_on_queued_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
     ring_event.reserve_valid == (ring_event.finish_valid
-      && (ring_event.finish.status == STATUS_ABORTED) && ring_event.finish_queued));
+      && (ring_event.finish.status == STATUS_ABORTED) && ring_event.finish_queued
+      && !stale_marks_q[ring_event.finish.slot]));
 
-  a_free_on_dropped_sop :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_event.free_valid == sop_dropped);
+  a_free_on_reserved_sop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_event.free_valid == (sop_dropped && decision_reserved_q));
 
   a_free_tag_of_dropped_sop :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sop_dropped |-> (ring_event.free_tag == decision_head_tag_q) && !decision_tag_waiting_q);
+    sop_dropped |-> (ring_event.free_tag == decision_head_tag_q)
+      && (decision_reserved_q || decision_claim_aborted_q || !decision_tag_waiting_q));
 
   a_free_all_on_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n) ring_event.free_all == first_beat_placed);

@@ -322,24 +322,24 @@ module htd_regs_checker
   // applied to a slot that an abort has marked completes ABORTED.
   job_status_e [QUEUE_DEPTH-1:0] job_status_q;
   job_status_e loader_status;
-  logic loader_aborted;
 
   assign loader_status = ((loader_finish.status == STATUS_INPUT_ERROR)
       && ring_slot_abort[loader_finish.slot]) ? STATUS_ABORTED : loader_finish.status;
-  assign loader_aborted = loader_finish_valid && (loader_status == STATUS_ABORTED);
 
   // TAG RESERVATIONS
-  // A job that completes ABORTED from the loader before it placed a beat
-  // reserves its own tag. The drop of a sop beat that matches no waiting job
-  // ends the reservation of its tag, and the first beat placed into the
-  // expected job ends every reservation. A reservation outlives the end of
-  // its own tag in one cycle.
+  // The loader reserves a tag at the finish of a queued job that it aborts,
+  // and an input error applied to a queued job that an abort has marked
+  // reserves the job's tag. The drop of a stale packet ends the reservation
+  // of its tag, and the first beat placed into the expected job ends every
+  // reservation. A reservation outlives the end of its own tag in one cycle.
   logic [NUM_TAGS-1:0] reserved_tags_q;
   tag_t loader_job_tag;
   logic reservation_start;
 
   assign loader_job_tag = slot_desc_q[loader_finish.slot].tag;
-  assign reservation_start = loader_aborted && loader_ring_event.finish_queued;
+  assign reservation_start = loader_ring_event.reserve_valid
+      || (loader_finish_valid && loader_ring_event.finish_queued
+          && (loader_finish.status == STATUS_INPUT_ERROR) && ring_slot_abort[loader_finish.slot]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,7 +378,8 @@ module htd_regs_checker
 
   // PUSH VALIDATION AND RETIRE
   // A pushed job is rejected, and so finished at once, when its descriptor
-  // breaks a rule or its tag is reserved as the push starts.
+  // breaks a rule or its tag is reserved as the push starts or becomes
+  // reserved in the push cycle.
   logic [QUEUE_DEPTH-1:0] job_finished_q;
   logic [QUEUE_DEPTH-1:0] job_finished;
   logic push_accepted_q;
@@ -403,7 +404,8 @@ module htd_regs_checker
       push_accepted_q <= push_accepted;
       if (push_accepted) begin
         push_slot_q <= tail_slot;
-        push_tag_reserved_q <= reserved_tags_q[push_word.tag];
+        push_tag_reserved_q <= reserved_tags_q[push_word.tag]
+            || (reservation_start && (loader_job_tag == push_word.tag));
       end
     end
   end
