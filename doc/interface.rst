@@ -204,20 +204,33 @@ and tail-beat LLRs 12 to 31 are ignored. Every beat carries the job tag, the
 first beat has ``sop`` set and no other does, and only the tail beat has
 ``llr_tlast``.
 
-The loader serves the oldest job that waits for input and is neither finished
-nor aborted (the expected job). The later jobs that wait for input and are
-neither finished nor aborted are the waiting jobs, so a job aborted while
-queued is matched by no packet. The loader takes beats into a two-entry input
-buffer. Outside reset, ``llr_tready`` is high in a cycle exactly when fewer
-than two beats are in the buffer at its start. A beat is in the buffer from
+The upstream block sends exactly one packet for every descriptor that is not
+rejected, in push order, aborted jobs included. The loader takes the jobs in
+push order and is done with each in one cycle, its step for that job (see
+below). The oldest job that the loader has not stepped yet and that is neither
+finished nor aborted is the expected job, and the later such jobs are the
+waiting jobs. A packet belongs to the oldest job not yet stepped that has its
+tag and was not rejected. The packet is stale when that job was aborted, or
+when its tag is reserved (see Where requests meet), and a stale packet is
+dropped.
+
+The loader takes beats into a two-entry input buffer. Outside reset,
+``llr_tready`` is high in a cycle exactly when fewer than two beats are in the
+buffer at its start. A beat is in the buffer from
 the cycle after the one in which it is taken up to the cycle in which it
 leaves, both included. ``llr_tready`` depends on nothing else, so it is high
 with an empty buffer whether or not a job is expected. A beat with ``sop`` set
-is placed only while an expected job exists and a channel buffer side is free.
-Until then it waits at the head of the buffer, so at most two beats of a
-packet that arrives before its descriptor are taken and ``llr_tready`` then
-stays low. The packet is held rather than lost. When the beat is placed:
+is placed at once when its packet is stale, and otherwise only while an
+expected job exists and a channel buffer side is free. Until then it waits at
+the head of the buffer, so at most two beats of a packet that arrives before
+its descriptor are taken and ``llr_tready`` then stays low. The packet is held
+rather than lost. A held beat is judged again in every cycle. When it is
+placed, the first rule that holds applies:
 
+- a stale packet is dropped up to its ``llr_tlast`` and sets
+  ``STATUS.UNKNOWN_PACKET`` in the cycle after the placement. When its tag is
+  reserved, the drop ends that reservation. Otherwise the aborted job that the
+  packet belongs to is marked as having had its stale packet.
 - a tag equal to the expected job's tag loads that job
 - a tag equal to a waiting job's tag fails the expected job, and every
   further job until the matching one, one job per cycle, while the beat is
@@ -226,10 +239,11 @@ stays low. The packet is held rather than lost. When the beat is placed:
   follow, rejected and aborted jobs included. A job that the loader fails in
   its step completes INPUT_ERROR in the cycle after that step. The beat is
   placed into the matching job in the cycle after the step for the last job
-  before it.
-- a tag that matches no waiting job drops the packet up to its
-  ``llr_tlast`` and sets ``STATUS.UNKNOWN_PACKET`` in the cycle after the
-  placement
+  before it. If an abort of the matching job has its access cycle X in one
+  of these steps, the jobs not stepped by cycle X are not failed, and the
+  beat is dropped in cycle X + 1 as the stale packet of the matching job.
+- a tag that matches no job drops the packet up to its ``llr_tlast`` and sets
+  ``STATUS.UNKNOWN_PACKET`` in the cycle after the placement
 
 A packet of the wrong length completes its job with INPUT_ERROR and frees the
 side. That covers ``llr_tlast`` before the tail beat, ``llr_tlast`` missing on
@@ -251,7 +265,8 @@ While a packet loads or is dropped, the beat at the head is placed in the cycle
 in which it reaches the head, and the load or drop ends with the placement of
 its ``llr_tlast`` beat. A ``sop`` beat at the head is placed in the first
 cycle, from the one in which it reaches the head, in which no load or drop is
-in progress, the expected job exists and a side is free. A packet that follows
+in progress and, unless its packet is stale, the expected job exists and a
+side is free. A packet that follows
 another one without a gap is therefore placed in cycle N + 1. The conditions
 change as follows:
 
@@ -260,8 +275,8 @@ change as follows:
   loaded or failed job this is the cycle in which its last beat or the beat
   that shows the error is placed. A job rejected at push is passed over, and a
   job aborted while queued is failed, each in a step of its own in which no
-  ``sop`` beat is placed. The aborted job completes ABORTED in the cycle after
-  that step. The loader reaches a queued job in the cycle after its step for
+  beat is placed into a job. A stale packet can be dropped in that cycle. The
+  aborted job completes ABORTED in the cycle after that step. The loader reaches a queued job in the cycle after its step for
   the job before it.
 - A ``sop`` beat that cuts a packet or ends a drop is placed one cycle after it
   reaches the head at the earliest.
@@ -306,8 +321,8 @@ status is still open, so a job that was rejected, finished with INPUT_ERROR,
 aborted or decided is not matched, even while its completion waits behind
 older jobs. What the abort does depends on the state of that job:
 
-- A queued job completes ABORTED in order, and its tag is reserved (see Where
-  requests meet).
+- A queued job completes ABORTED in order, and its tag is reserved unless its
+  stale packet was dropped first (see Where requests meet).
 - A loading job has the rest of its packet dropped without setting
   ``STATUS.UNKNOWN_PACKET`` and completes ABORTED.
 - A loaded job completes ABORTED without decoding, and its side is freed.
@@ -558,32 +573,41 @@ Where requests meet
   steps of the loader.
 - When a sticky ``STATUS`` bit is set in the cycle of a ``STATUS`` write that
   clears it, the bit stays set, so the event is not lost.
-- A push in the cycle in which its tag becomes reserved or free sees the
-  reservations as they were at the start of the cycle.
+- A push in the cycle in which its tag becomes reserved sees it reserved. A
+  push in the cycle in which the reservation of its tag ends still sees it
+  reserved.
 - A loaded job whose abort write has its access cycle in the cycle before
   the job's start may still start. It is then flushed in the cycle after its
   start, before any extrinsic write-back, and completes ABORTED with zero
   halves, as a loaded job aborted earlier does. No port shows the difference.
 
-A job aborted while queued has not started loading, but its packet may still
-be on its way. We reserve its tag so that this stale packet cannot load
-into a later job with the same tag. The tag is reserved in the cycle in which
-the job completes ABORTED, which is the cycle after the loader reaches it, so
-before firmware can read that completion, and a push with a reserved tag is
-rejected. Each reservation ends on its own, in one of two ways:
+A job aborted while queued has not started loading, but its packet is still
+sent. We drop that stale packet, so that it cannot load into a later job with
+the same tag and never waits at the head for a job. Until the loader's step
+for the aborted job, the job itself claims the packet (see Input stream). At
+that step the tag is reserved, unless the stale packet was dropped before or
+is dropped in the same cycle. The job completes ABORTED in the cycle after the
+step, and the tag is reserved from that cycle, so before firmware can read the
+completion. From then on a push with the tag is rejected, and a ``sop`` beat
+with the tag starts a stale packet. Each reservation ends on its own, in one
+of two ways:
 
-- a packet with its tag matches no waiting job and is dropped, which ends the
-  reservation of that tag only, in the cycle that sets
-  ``STATUS.UNKNOWN_PACKET`` (the cycle after the placement)
+- a ``sop`` beat with its tag is placed, and its packet is dropped as stale.
+  This ends the reservation of that tag only, in the cycle that sets
+  ``STATUS.UNKNOWN_PACKET`` (the cycle after the placement).
 - the first beat of a packet is placed into the expected job, which ends
   every reservation in the cycle after the placement, because all of them
-  belong to older jobs. This holds also for a packet of one beat, whose job
-  completes INPUT_ERROR
+  belong to older jobs, whose packets come first. This holds also for a packet
+  of one beat, whose job completes INPUT_ERROR.
 
-When two queued jobs with different tags are aborted, the drop of one stale
-packet therefore leaves the other tag reserved. Its descriptors are still
-rejected until its own stale packet is dropped or a later job's packet starts
-loading, and a second stale packet is dropped like the first.
+A push sees the end of a reservation from the cycle after the one in which it
+ends. When two queued jobs with different tags are aborted, the drop of one
+stale packet leaves the other tag reserved until its own stale packet is
+dropped or a later job's packet starts loading. The engine cannot tell a stale
+packet from a later packet with the same tag. If the upstream block does not
+send the packet of an aborted job, the next packet with that tag is dropped in
+its place, and when none comes the tag stays reserved until a later job's
+packet starts loading.
 
 Observation points
 ------------------

@@ -608,10 +608,19 @@ Ring read ports
    loader uses ``ring_loader_next``, and otherwise ``ring_loader_cur``, which
    in both cases is the entry of its current expected slot. The tag for the
    tag check and the reservation, ``log2p`` and ``seg_len`` all come from
-   these registers. A packet for a later job is recognised from
-   ``ring_loader_slot_tag[16]`` with ``ring_loader_slot_done``,
-   ``ring_slot_abort`` and ``ring_loader_tail``. The controller port has no
-   bypass, because a push never writes a live slot.
+   these registers. The owner of a packet is the oldest slot from the
+   expected pointer to ``ring_loader_tail`` whose tag in
+   ``ring_loader_slot_tag[16]`` equals the beat's and which is not done in
+   ``ring_loader_slot_done``. A rotating priority pick from the pointer finds
+   it, and ``ring_slot_abort`` tells whether the packet is the stale packet of
+   a pending abort. The loader keeps one flop per slot that marks a pending
+   abort whose stale packet it has dropped. The step for the slot clears it,
+   winning over a set in the same cycle. ``ring_loader_reserved`` carries the
+   ring's 256 reserved-tag flops with no logic after them, and the loader
+   selects the bit of the head beat's tag and applies its own event register
+   to it, so it sees a reservation or its end in the cycle after its
+   decision. The controller port has no bypass, because a push never writes a
+   live slot.
 
 Loader events
    The loader reports to the ring through one register of type
@@ -633,11 +642,12 @@ Loader events
         - The failed job had placed no beat. A beat placed in D counts, so a
           one-beat packet never sets it
       * - ``reserve_valid``, ``reserve_tag``
-        - A queued job that the loader found aborted reserves its tag. The tag
-          is the failed job's tag with every finish
+        - A queued job that the loader found aborted reserves its tag, unless
+          its stale packet was dropped first. The tag is the failed job's tag
+          with every finish
       * - ``free_valid``, ``free_tag``
-        - A sop beat whose tag matches no waiting job was dropped, which ends
-          that tag's reservation
+        - A sop beat with a reserved tag was dropped as a stale packet, which
+          ends that tag's reservation
       * - ``free_all``
         - The first beat of the expected job was placed, which ends every
           reservation
@@ -648,7 +658,11 @@ Loader events
    slot in the abort search of the same cycle, and applies the reservations
    with a reservation winning over the end of the same tag's reservation.
    The end of every reservation never comes with a reservation, because the
-   two follow from different steps of the loader.
+   two follow from different steps of the loader. A reservation and the end
+   of one reservation can come together, when a stale packet is dropped in
+   the step for an aborted job. The push check ORs the reservation applied in
+   the push cycle into the reserved-tag flops, so a push sees a reservation in
+   the same cycle as the loader.
 
    An abort written in D sets the slot's abort flag at the end of D, too late
    for the loader's decision, so the loader may still report INPUT_ERROR for
