@@ -15,7 +15,7 @@ UNIT_TESTS := $(sort $(dir $(wildcard dv/units/*/Makefile)))
 export TMPDIR ?= /tmp
 
 .PHONY: all lint elab test test-units test-model test-top test-long formal coverage mutants synth pnr \
-  pnr-report pnr-interfaces gate-test gate-reset perf clean test-params test-macros $(UNIT_TARGETS) \
+  pnr-report pnr-interfaces gate-test gate-reset perf perf-check clean test-params test-macros $(UNIT_TARGETS) \
   $(FORMAL_TARGETS) $(PARAM_RUNS) $(MACRO_RUNS)
 
 all: lint elab test
@@ -206,6 +206,10 @@ mutants:
 
 perf:
 	$(MAKE) -C dv/model perf BUILD=$(BUILD)/model
+
+# The coding loss requirement at K=1024 and K=6144, outside CI, about 8 minutes on 2 threads
+perf-check:
+	$(MAKE) -C dv/model perf-check BUILD=$(BUILD)/model
 
 clean:
 	rm -rf $(BUILD)

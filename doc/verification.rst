@@ -1422,8 +1422,81 @@ frame errors or reaches the block limit, and its sweep ends after its first
 point below 1e-2. The crossing is interpolated with log FER linear in dB
 between the last point at or above 1e-2 and the first point below it. The loss
 is the fixed-point crossing minus the floating-point crossing of the same run.
-A run whose curve does not cross 1e-2 fails. No point behind the table reached
-the block limit.
+No point behind the loss tables reached the block limit.
+
+A run exits with status 1 after its report, and writes one ``FAIL`` line on
+stderr for each of these:
+
+* a curve, floating-point or fixed-point, that does not cross 1e-2 between
+  ``--start`` and ``--stop``,
+* a crossing whose bracket points hold fewer frame errors than
+  ``--min-errors``, which happens when a point reaches ``--blocks``,
+* a loss above ``--max-loss`` (0.15 dB unless given),
+* any modulo or range violation of a variant,
+* any block of a variant with a metric spread above its bound, which the
+  model reports by throwing ``BoundViolation``.
+
+The limit applies to every variant, so a run of variants that are expected to
+lose more, such as those of the attribution table below, is given a larger
+``--max-loss``.
+
+Requirement check
+~~~~~~~~~~~~~~~~~
+
+``make perf-check`` checks the requirement with the RTL numerics at the
+default quantizer scale (4). It runs ``model_perf`` four times, at each K with
+``--seed 1`` and ``--seed 2``, with the arguments written into
+``dv/model/Makefile``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Arguments
+   * - 1024
+     - ``--min-errors 100 --blocks 40000 --max-loss 0.15 --k 1024 --start 0.8 --stop 1.5``
+   * - 6144
+     - ``--min-errors 100 --blocks 40000 --max-loss 0.15 --k 6144 --start 0.6 --stop 1.2``
+
+Every run is made, and the target fails when any of them fails.
+``PERF_THREADS`` (2 unless given) sets ``--threads`` and does not change the
+counts. The target is not part of CI. The full check took 7 min 33 s with two
+threads on a shared machine and passed with the figures below. No run counted
+a modulo, range or bound violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Seed
+     - Floating-point crossing (dB)
+     - Fixed-point crossing (dB)
+     - Loss (dB)
+   * - 1024
+     - 1
+     - 0.922
+     - 1.007
+     - 0.084
+   * - 1024
+     - 2
+     - 0.921
+     - 0.998
+     - 0.077
+   * - 6144
+     - 1
+     - 0.669
+     - 0.733
+     - 0.065
+   * - 6144
+     - 2
+     - 0.670
+     - 0.734
+     - 0.065
+
+Every bracket point of both decoders held 100 frame errors.
+
+Variant runs
+~~~~~~~~~~~~
 
 The ``perf`` target builds ``model_perf`` and runs it with ``PERF_ARGS`` when
 that is set. The losses below come from these runs, once with ``--seed 1`` and
@@ -1462,7 +1535,8 @@ is the seed spread.
      - 0.031, 0.035
 
 The RTL numerics lose at most 0.084 dB, within the 0.15 dB limit at both
-sizes and with both seeds. No run counted a modulo or range violation.
+sizes and with both seeds, and ``make perf-check`` gives the same counts for
+their row. No run counted a modulo or range violation.
 
 Attribution without acquisition
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

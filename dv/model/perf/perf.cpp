@@ -30,6 +30,7 @@ struct Options {
   double stop_db = 2.0;
   double step_db = 0.05;
   double target_fer = 1e-2;
+  double max_loss = 0.15;
   int iter_m1 = 5;
   bool scale_off = false;
   bool stop_crc = true;
@@ -47,6 +48,7 @@ void usage() {
       "  --min-errors E    end a decoder's point at E frame errors (default 100)\n"
       "  --start DB --stop DB --step DB   Eb/N0 grid (default 0.0 to 2.0 by 0.05)\n"
       "  --target FER      frame error rate of the comparison (default 0.01)\n"
+      "  --max-loss DB     largest loss of a variant at the target (default 0.15)\n"
       "  --iter-m1 N       iterations minus one (default 5)\n"
       "  --scale-off       no extrinsic scaling in either decoder\n"
       "  --no-crc-stop     run every block to the iteration limit\n"
@@ -107,6 +109,7 @@ struct Curve {
   bool finished = false;
   long modulo_violations = 0;
   long range_violations = 0;
+  long bound_blocks = 0;
 };
 
 struct Crossing {
@@ -225,6 +228,8 @@ int main(int argc, char** argv) {
       options.step_db = std::atof(value());
     } else if (arg == "--target") {
       options.target_fer = std::atof(value());
+    } else if (arg == "--max-loss") {
+      options.max_loss = std::atof(value());
     } else if (arg == "--iter-m1") {
       options.iter_m1 = std::atoi(value());
     } else if (arg == "--scale-off") {
@@ -256,9 +261,11 @@ int main(int argc, char** argv) {
   const long step_mdb = std::max(1L, std::lround(options.step_db * 1000.0));
   const int variants = static_cast<int>(options.variants.size());
   const int decoders = variants + 1;  // the floating-point decoder is the last
-  std::printf("seed %llu, %d iterations, extrinsic scaling %s, %d threads, %d errors or at most %d blocks per point\n",
-              static_cast<unsigned long long>(options.seed), options.iter_m1 + 1, options.scale_off ? "off" : "0.75",
-              options.threads, options.min_errors, options.max_blocks);
+  std::printf(
+      "seed %llu, %d iterations, extrinsic scaling %s, %d threads, %d errors or at most %d blocks per point, "
+      "loss limit %.3f dB\n",
+      static_cast<unsigned long long>(options.seed), options.iter_m1 + 1, options.scale_off ? "off" : "0.75",
+      options.threads, options.min_errors, options.max_blocks, options.max_loss);
   for (const Variant& variant : options.variants) {
     const NumericsOptions& n = variant.config.options;
     std::printf(
@@ -271,7 +278,16 @@ int main(int argc, char** argv) {
         n.first_lane_start);
   }
 
-  bool missing_crossing = false;
+  // Every failure is one line on stderr, and the report goes on
+  int failures = 0;
+  auto fail = [&](int k, const std::string& name, const char* format, auto... values) {
+    std::fflush(stdout);
+    std::fprintf(stderr, "FAIL K=%d seed=%llu %s: ", k, static_cast<unsigned long long>(options.seed), name.c_str());
+    std::fprintf(stderr, format, values...);
+    std::fprintf(stderr, "\n");
+    ++failures;
+  };
+
   for (int k : options.block_lengths) {
     Job job;
     job.k = k;
@@ -294,7 +310,8 @@ int main(int argc, char** argv) {
 
     for (long point_mdb = start_mdb; point_mdb <= stop_mdb; point_mdb += step_mdb) {
       const double ebn0 = point_mdb / 1000.0;
-      std::vector<long> errors(decoders, 0), counts(decoders, 0), modulo(decoders, 0), range(decoders, 0);
+      std::vector<long> errors(decoders, 0), counts(decoders, 0), modulo(decoders, 0), range(decoders, 0),
+          bound(decoders, 0);
       std::vector<char> done(decoders, 0);
       for (int d = 0; d < decoders; ++d) done[d] = curves[d].finished;
       if (std::all_of(done.begin(), done.end(), [](char flag) { return flag != 0; })) break;
@@ -303,6 +320,7 @@ int main(int argc, char** argv) {
       const int batch = options.batch * options.threads;
       std::vector<char> frame_error(static_cast<size_t>(batch) * decoders);
       std::vector<long> block_modulo(static_cast<size_t>(batch) * decoders), block_range(frame_error.size());
+      std::vector<char> block_bound(frame_error.size());
       long next_index = 0;
       while (!std::all_of(done.begin(), done.end(), [](char flag) { return flag != 0; })) {
         std::atomic<int> cursor(0);
@@ -314,9 +332,18 @@ int main(int argc, char** argv) {
             for (int d = 0; d < variants; ++d) {
               if (done[d]) continue;
               const Variant& variant = options.variants[d];
-              const DecodeResult fixed = models[thread][d]->decode(
-                  job, quantize(channel, variant.scale, variant.config.llr_width), false);
               const size_t at = static_cast<size_t>(slot) * decoders + d;
+              const ChannelBlock quantized = quantize(channel, variant.scale, variant.config.llr_width);
+              DecodeResult fixed;
+              block_bound[at] = 0;
+
+              // A spread above its bound throws after the job, which is then counted as decoded
+              try {
+                fixed = models[thread][d]->decode(job, quantized, false);
+              } catch (const BoundViolation& error) {
+                fixed = error.result;
+                block_bound[at] = 1;
+              }
               frame_error[at] = fixed.hard != bits;
               block_modulo[at] = fixed.modulo_violations;
               block_range[at] = fixed.range_violations;
@@ -337,6 +364,7 @@ int main(int argc, char** argv) {
             errors[d] += frame_error[at];
             modulo[d] += block_modulo[at];
             range[d] += block_range[at];
+            bound[d] += block_bound[at];
             ++counts[d];
             if (errors[d] >= options.min_errors || counts[d] >= options.max_blocks) done[d] = 1;
           }
@@ -356,6 +384,7 @@ int main(int argc, char** argv) {
         curve.counts.push_back(counts[d]);
         curve.modulo_violations += modulo[d];
         curve.range_violations += range[d];
+        curve.bound_blocks += bound[d];
         std::printf("  %5ld/%-7ld", errors[d], counts[d]);
         if (static_cast<double>(errors[d]) / counts[d] < options.target_fer) curve.finished = true;
       }
@@ -363,29 +392,57 @@ int main(int argc, char** argv) {
       std::fflush(stdout);
     }
 
-    // A curve that never crosses the target fails the run
+    // CROSSINGS AND CHECKS
     auto report = [&](const std::string& name, const Crossing& result) {
       std::printf("K=%d seed=%llu %s: ", k, static_cast<unsigned long long>(options.seed), name.c_str());
       if (std::isnan(result.db)) {
         std::printf("FER %g not crossed between %.2f and %.2f dB", options.target_fer, options.start_db,
                     options.stop_db);
-        missing_crossing = true;
       } else {
         std::printf("%.3f dB (bracket errors %ld, %ld%s)", result.db, result.upper_errors, result.lower_errors,
                     std::min(result.upper_errors, result.lower_errors) < options.min_errors ? ", below the minimum"
                                                                                             : "");
       }
     };
+    auto check = [&](const std::string& name, const Crossing& result) {
+      if (std::isnan(result.db)) {
+        fail(k, name, "FER %g not crossed between %.2f and %.2f dB", options.target_fer, options.start_db,
+             options.stop_db);
+      } else if (std::min(result.upper_errors, result.lower_errors) < options.min_errors) {
+        fail(k, name, "crossing bracketed by %ld and %ld errors, below the minimum of %d", result.upper_errors,
+             result.lower_errors, options.min_errors);
+      }
+    };
+
     const Crossing reference = crossing(curves[variants], options.target_fer);
     report("float", reference);
     std::printf("\n");
+    std::vector<Crossing> fixed(variants);
     for (int d = 0; d < variants; ++d) {
-      const Crossing fixed = crossing(curves[d], options.target_fer);
-      report(options.variants[d].name, fixed);
-      std::printf(", loss %.3f dB, modulo violations %ld, range violations %ld\n", fixed.db - reference.db,
-                  curves[d].modulo_violations, curves[d].range_violations);
+      fixed[d] = crossing(curves[d], options.target_fer);
+      report(options.variants[d].name, fixed[d]);
+      std::printf(", loss %.3f dB, modulo violations %ld, range violations %ld, blocks above a spread bound %ld\n",
+                  fixed[d].db - reference.db, curves[d].modulo_violations, curves[d].range_violations,
+                  curves[d].bound_blocks);
     }
     std::fflush(stdout);
+
+    check("float", reference);
+    for (int d = 0; d < variants; ++d) {
+      const std::string& name = options.variants[d].name;
+      const Curve& curve = curves[d];
+      check(name, fixed[d]);
+      const double loss = fixed[d].db - reference.db;
+      if (loss > options.max_loss) {
+        fail(k, name, "loss %.3f dB above the limit of %.3f dB", loss, options.max_loss);
+      }
+      if (curve.modulo_violations != 0 || curve.range_violations != 0) {
+        fail(k, name, "%ld modulo and %ld range violations", curve.modulo_violations, curve.range_violations);
+      }
+      if (curve.bound_blocks != 0) {
+        fail(k, name, "%ld blocks with a metric spread above its bound", curve.bound_blocks);
+      }
+    }
   }
-  return missing_crossing ? 1 : 0;
+  return failures != 0 ? 1 : 0;
 }
