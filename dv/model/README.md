@@ -13,6 +13,7 @@ parameters are passed at run time in `Config` (`num_siso`, `window_len`,
 | `make -C dv/model` | `build/model/libhtd_model.a` |
 | `make -C dv/model test` | builds and runs the self-tests, last line `N passed, N failed` |
 | `make -C dv/model perf` | builds `build/model/model_perf`, and runs it with `PERF_ARGS` when set |
+| `make -C dv/model perf-check` | runs the coding-loss sweeps at K=1024 and K=6144, seeds 1 and 2, and fails when a loss is above 0.15 dB, a bracket is thin or any violation is seen |
 | `make -C dv/model cases` | rewrites the boundary-bound cases in `dv/tests/cases` |
 
 `BUILD=<dir>` moves the output folder.
