@@ -154,15 +154,17 @@ A job finishes in these cycles:
   cycle in which the ``hard_tlast`` beat is taken (``hard_tvalid`` and
   ``hard_tready`` high). With an even number of halves the CRC of the output
   bits comes from a second pass over the hard-decision buffer, which can end
-  later. The job then finishes two cycles after the later of the two, and the
-  end of the second pass is not shown at any port.
+  later. The job then finishes two cycles after the later of the two, and at
+  every build at most 820 cycles after the cycle of the ``hard_tlast`` beat.
+  The end of the second pass is not shown at any port.
 - ABORTED, for a loading job or for a queued job that the loader has reached,
   two cycles after the access cycle of the abort write, or one cycle after it
   when the write meets an input error that the loader has placed in that cycle
   (see Where requests meet). A queued job that the loader reaches later
   finishes in the cycle after the loader's step for it (see Input stream). An
-  aborted job that was loaded or decoding finishes when the decoder and the
-  output unit let it, which no port shows.
+  aborted job that was loaded or decoding finishes at most four cycles after
+  the later of the access cycle of the abort write and the finish of every
+  older job, in a cycle that no port shows.
 
 Where no port shows the finish, the entry is seen from the cycle after it in
 ``LEVEL``, ``STATUS.COMP_AVAILABLE`` and ``irq`` (see Registers).
@@ -266,7 +268,8 @@ change as follows:
 - A ``sop`` beat that cuts a packet or ends a drop is placed one cycle after it
   reaches the head at the earliest.
 - A side is freed by the decoder, so the cycle of a beat that waits for a side
-  is not given by any port.
+  is not given by any port. A side is freed at the latest in the cycle in
+  which its job finishes and can take a packet from the cycle after.
 
 A packet of the wrong length fails its job with INPUT_ERROR in the cycle after
 the one in which the beat that shows the error is placed. The loader goes on
@@ -283,8 +286,11 @@ are zero. ``hard_tuser`` carries ``sop`` on the first beat and the tag on every
 beat, and ``hard_tlast`` marks the last beat. A receiver that sees ``sop``
 while a packet is unfinished must discard the unfinished packet, which is what
 happens after a reset of the engine in mid-output. Jobs that complete with any
-status other than OK send nothing. Without backpressure the unit aims at one
-beat per cycle.
+status other than OK send nothing. Without backpressure the beat rate is
+free. The unit reads one 64-bit chunk of a segment (the part of the block
+that one SISO decodes) per cycle, except in the cycles in which the CRC second
+pass reads, so a packet whose segments end in partial chunks takes more cycles
+than beats.
 
 Decoding, early stop and completion fields
 ------------------------------------------
@@ -363,10 +369,11 @@ on ``STATUS``, so a ``STATUS`` write clears the sticky bits written as 1 only
 when ``apb_pstrb[0]`` is set. A write to ``DESC_PUSH``, ``ABORT`` or
 ``STAT_CLEAR`` takes effect only with all four strobes set. ``apb_pslverr`` is
 returned, with no side effect, for an access to an unmapped address, a write
-to a read-only register, a command write with partial strobes, a push with all
-four strobes while all 16 slots are taken (which also sets
-``STATUS.SLOT_FULL`` in its access cycle) and a read of ``COMPLETION`` while
-the FIFO is empty (which also sets ``STATUS.COMP_EMPTY`` in its access cycle).
+to a read-only register, a command write with any strobe pattern other than
+all four, none included, a push with all four strobes while all 16 slots are
+taken (which also sets ``STATUS.SLOT_FULL`` in its access cycle) and a read of
+``COMPLETION`` while the FIFO is empty (which also sets ``STATUS.COMP_EMPTY``
+in its access cycle).
 Reads of write-only registers return zero.
 
 ``apb_prdata`` is zero in every cycle except the access cycle of a read that
@@ -487,7 +494,8 @@ access phase, because ``apb_pready`` is low.
      - ``STAT_CLEAR``
      - WO
      - None
-     - [0] clears every statistics counter
+     - [0] written as 1 clears every statistics counter. A write with bit 0
+       clear has no effect.
 
 A read returns the register as it stands at the start of its access cycle,
 so it shows the events of every earlier cycle and none of its own. An event of
@@ -537,7 +545,9 @@ Where requests meet
   counter reads zero after the clear, so that event is not counted. For a job
   counter the event is the entry of the completion into the FIFO.
 - When a packet beat and an abort of the same job fall in one cycle, the beat
-  is part of the loading job, which then completes ABORTED.
+  is part of the loading job, which then completes ABORTED. When that beat is
+  the tail beat with ``llr_tlast``, the job is loaded and finishes as an
+  aborted loaded job.
 - When a ``sop`` beat inside the packet of a loading job reaches the head of
   the input buffer in cycle H (see Input stream), the cut is placed in cycle H
   and is the job's input error in cycle H + 1. Without a beat waiting ahead of
