@@ -2,7 +2,9 @@
 
 module htd_llr_loader_tb
   import htd_pkg::*;
-(
+#(
+    localparam int unsigned NUM_TAGS = 2 ** TAG_WIDTH
+) (
     input  logic clk,
     input  logic rst_n,
     output logic rst_n_sync,
@@ -29,6 +31,7 @@ module htd_llr_loader_tb
     input  blk_len_t                      push_seg_len,
     input  logic        [QUEUE_DEPTH-1:0] slot_done,
     input  logic        [QUEUE_DEPTH-1:0] slot_abort,
+    input  logic        [   NUM_TAGS-1:0] tag_reserved,
     input  qptr_t                         q_tail,
     input  logic        [           31:0] noise,
     output logic                          finish_valid,
@@ -151,6 +154,7 @@ module htd_llr_loader_tb
       .ring_loader_slot_tag     (ring_loader_slot_tag),
       .ring_loader_slot_done    (slot_done),
       .ring_slot_abort          (slot_abort),
+      .ring_loader_reserved     (tag_reserved),
       .ring_loader_tail         (q_tail),
       .loader_ring_read_slot    (loader_ring_read_slot),
       .ring_loader_cur          (ring_loader_cur),

@@ -317,6 +317,8 @@ class Bench {
   int free_alls_ = 0;
   std::vector<std::pair<int, int>> handovers_;  // job id, side
   int unknowns_ = 0;
+  std::vector<uint64_t> unknown_cycles_;
+  std::vector<std::pair<int, int>> reserve_and_free_;  // reserved tag, freed tag of one event
   uint64_t accepted_ = 0;
   std::vector<uint64_t> accept_cycles_;
   std::vector<std::function<bool()>> triggers_;  // removed once they return true
@@ -387,6 +389,14 @@ class Bench {
     for (int w = 0; w < (kBeatLlrs * llr_width_ + 31) / 32; ++w) top_->llr_tdata[w] = data_words_[w];
   }
 
+  // Tag that the event of this cycle reserves, or -1. The ring also reserves
+  // the tag of a queued job whose input error meets an abort.
+  int EventReservation() const {
+    bool meets_abort = top_->finish_valid && top_->finish_queued &&
+                       top_->finish_status == kInputError && ring_abort_[top_->finish_slot];
+    return (top_->reserve_valid || meets_abort) ? top_->reserve_tag : -1;
+  }
+
   int Signed(int raw) const {
     int mask = (1 << llr_width_) - 1;
     raw &= mask;
@@ -403,7 +413,9 @@ class Bench {
     top_->push_valid = 0;
     if (!pushes_.empty()) {
       Job* job = pushes_.front();
-      if (reserved_[static_cast<size_t>(job->tag)]) job->rejected = true;
+      if (reserved_[static_cast<size_t>(job->tag)] || EventReservation() == job->tag) {
+        job->rejected = true;
+      }
       top_->push_valid = 1;
       top_->push_slot = job->slot;
       top_->push_tag = job->tag;
@@ -419,6 +431,11 @@ class Bench {
     }
     top_->slot_done = done;
     top_->slot_abort = abort;
+    for (int w = 0; w < kTags / 32; ++w) {
+      uint32_t word = 0;
+      for (int b = 0; b < 32; ++b) word |= static_cast<uint32_t>(reserved_[32 * w + b]) << b;
+      top_->tag_reserved[w] = word;
+    }
     top_->q_tail = ring_tail_;
     top_->noise = static_cast<uint32_t>(rng_());
 
@@ -514,16 +531,13 @@ class Bench {
     }
 
     // Ring events
-    bool reserve = top_->reserve_valid;
+    int reserve_tag = EventReservation();
     if (top_->finish_valid) {
       int slot = top_->finish_slot;
       int status = top_->finish_status;
       bool queued = top_->finish_queued;
       loader_finishes_.push_back({slot, status, queued, cycle_});
-      if (status == kInputError && ring_abort_[slot]) {
-        status = kAborted;
-        reserve = reserve || queued;
-      }
+      if (status == kInputError && ring_abort_[slot]) status = kAborted;
       finishes_.push_back({slot, status});
       if (top_->finish_halves != 0 || top_->finish_crc_pass || top_->finish_stop != 0) {
         Fail("finish of slot %d with nonzero halves, CRC or stop", slot);
@@ -534,16 +548,22 @@ class Bench {
       }
       finished_now_.push_back(slot);
     }
-    if (reserve) reserves_.push_back(top_->reserve_tag);
+    if (reserve_tag >= 0) reserves_.push_back(reserve_tag);
     if (top_->free_valid) frees_.push_back(top_->free_tag);
     if (top_->free_all) ++free_alls_;
-    if (top_->unknown_packet) ++unknowns_;
+    if (top_->unknown_packet) {
+      ++unknowns_;
+      unknown_cycles_.push_back(cycle_);
+    }
+    if (reserve_tag >= 0 && top_->free_valid) {
+      reserve_and_free_.push_back({reserve_tag, top_->free_tag});
+    }
 
     // Reserved tags as the register file keeps them. A reservation wins over
     // a free of the same tag in one cycle.
     if (top_->free_all) reserved_.reset();
     if (top_->free_valid) reserved_.reset(top_->free_tag);
-    if (reserve) reserved_.set(top_->reserve_tag);
+    if (reserve_tag >= 0) reserved_.set(static_cast<size_t>(reserve_tag));
 
     // Hand-over
     if (top_->job_valid && top_->job_ready) {
@@ -705,6 +725,22 @@ void ExpectEvents(Bench& bench, const std::vector<std::pair<const Job*, int>>& f
   }
 }
 
+// The unknown-packet pulse of a stale packet leaves with the ABORTED finish of
+// the job whose step met it.
+void ExpectStaleInStep(Bench& bench, size_t finish) {
+  if (bench.loader_finishes_.size() <= finish || bench.unknown_cycles_.empty()) {
+    bench.Fail("no finish %zu or no stale packet to compare", finish);
+    return;
+  }
+  uint64_t step = bench.loader_finishes_[finish].cycle;
+  bool met = std::find(bench.unknown_cycles_.begin(), bench.unknown_cycles_.end(), step) !=
+             bench.unknown_cycles_.end();
+  if (!met) {
+    bench.Fail("no stale packet dropped in the step reported in cycle %llu",
+               static_cast<unsigned long long>(step));
+  }
+}
+
 // Pushes the jobs in order as ring slots become free.
 void PushWhenFree(Bench& bench, std::vector<Job*> jobs) {
   auto queue = std::make_shared<std::deque<Job*>>(jobs.begin(), jobs.end());
@@ -857,7 +893,7 @@ void UnknownTag(Bench& bench) {
   bench.Send({bench.JunkBeat(0x21, false, false), bench.JunkBeat(0x77, false, true)});
   bench.Send(bench.Packet(job));
   bench.Drain();
-  ExpectEvents(bench, {}, {job}, {}, 3, {0x99}, 1);
+  ExpectEvents(bench, {}, {job}, {}, 3, {}, 1);
 }
 
 void LaterJob(Bench& bench) {
@@ -882,7 +918,7 @@ void SkipRejected(Bench& bench) {
   bench.Send(bench.Packet(r2));
   bench.Send(bench.Packet(b));
   bench.Drain();
-  ExpectEvents(bench, {}, {a, b}, {}, 1, {r2->tag}, 2);
+  ExpectEvents(bench, {}, {a, b}, {}, 1, {}, 2);
 }
 
 void HeldBeforeDescriptor(Bench& bench) {
@@ -928,6 +964,8 @@ void AbortQueued(Bench& bench) {
   ExpectEvents(bench, {{a, kAborted}}, {b}, {a->tag}, 1, {a->tag}, 1);
 }
 
+// The stale packet of b reaches the head as a's last beat leaves, in the
+// cycle of b's step, so the step reserves nothing.
 void AbortLater(Bench& bench) {
   Job* a = bench.NewJob(0x71, bench.RandomK());
   Job* b = bench.NewJob(0x72, bench.RandomK());
@@ -936,9 +974,11 @@ void AbortLater(Bench& bench) {
   bench.Abort(b);
   for (Job* job : {a, b, c}) bench.Send(bench.Packet(job));
   bench.Drain();
-  ExpectEvents(bench, {{b, kAborted}}, {a, c}, {b->tag}, 1, {b->tag}, 2);
+  ExpectEvents(bench, {{b, kAborted}}, {a, c}, {}, 1, {}, 2);
+  ExpectStaleInStep(bench, 0);
 }
 
+// The stale packet of b comes ahead of a's packet and is claimed by b.
 void AbortLaterEarlyPacket(Bench& bench) {
   Job* a = bench.NewJob(0x81, bench.RandomK());
   Job* b = bench.NewJob(0x82, bench.RandomK());
@@ -948,7 +988,180 @@ void AbortLaterEarlyPacket(Bench& bench) {
   bench.Send(bench.Packet(b));
   bench.Send(bench.Packet(a));
   bench.Drain();
-  ExpectEvents(bench, {{b, kAborted}}, {a}, {b->tag}, 1, {b->tag}, 1);
+  ExpectEvents(bench, {{b, kAborted}}, {a}, {}, 1, {}, 1);
+}
+
+// STALE PACKETS
+// The stale packet of a job aborted while queued arrives after the job's step,
+// with no job in the ring. It is dropped at once and ends the reservation, so
+// a new job with the tag is accepted and loads its own packet.
+void StaleNoJob(Bench& bench) {
+  Job* a = bench.NewJob(0x2a, 1024);
+  Job* b = bench.NewJob(0x2a, bench.RandomK());
+  bench.Push(a);
+  bench.Abort(a);
+  bench.RunUntil([&] { return bench.reserves_.size() == 1 && bench.Reserved(a->tag); }, 100);
+  for (int i = 0; i < 20; ++i) bench.Cycle();
+  bench.Send(bench.Packet(a));
+  bench.RunUntil([&] { return bench.StreamIdle(); }, 10000);
+  for (int i = 0; i < 4; ++i) bench.Cycle();
+  bench.Expect(bench.frees_.size() == 1 && !bench.Reserved(a->tag),
+               "stale packet with no job in the ring did not end the reservation");
+  bench.Push(b);
+  bench.Send(bench.Packet(b));
+  bench.Drain();
+  ExpectEvents(bench, {{a, kAborted}}, {b}, {a->tag}, 1, {a->tag}, 1);
+  bench.Expect(!b->rejected, "tag rejected after its stale packet was dropped");
+}
+
+// As above while both sides hold loaded jobs and a live job waits behind the
+// aborted one. The stale packet must not wait for a free side.
+void StaleSidesBusy(Bench& bench) {
+  bench.take_blocked_ = true;
+  Job* x = bench.NewJob(0x3c, bench.RandomK());
+  Job* y = bench.NewJob(0x3d, bench.RandomK());
+  Job* a = bench.NewJob(0x3e, 40);
+  Job* c = bench.NewJob(0x3f, bench.RandomK());
+  bench.Push(x);
+  bench.Push(y);
+  bench.Send(bench.Packet(x));
+  bench.Send(bench.Packet(y));
+  bench.RunUntil([&] { return bench.StreamIdle(); }, 20000);
+  bench.Push(a);
+  bench.Abort(a);
+  bench.Push(c);
+  bench.RunUntil([&] { return bench.Reserved(a->tag); }, 100);
+  bench.Send(bench.Packet(a));
+  bench.Send(bench.Packet(c));
+  for (int i = 0; i < 200; ++i) bench.Cycle();
+  bench.Expect(bench.frees_.size() == 1 && bench.unknowns_ == 1,
+               "stale packet held while both sides are in use");
+  bench.Expect(!bench.Ready() && bench.Pending() > 0, "packet of the live job not held");
+  bench.take_blocked_ = false;
+  bench.Drain();
+  ExpectEvents(bench, {{a, kAborted}}, {x, y, c}, {a->tag}, 1, {a->tag}, 3);
+}
+
+// The stale packet of an aborted job comes ahead of the packet of an older
+// live job. The aborted job claims it, reserves nothing at its step, and its
+// tag can be pushed again.
+void StaleClaimedAheadOfLive(Bench& bench) {
+  Job* x = bench.NewJob(0x01, 40);
+  Job* y = bench.NewJob(0x02, 1024);
+  Job* z = bench.NewJob(0x02, bench.RandomK());
+  bench.Push(x);
+  bench.Push(y);
+  bench.Abort(y);
+  bench.Send(bench.Packet(y));
+  bench.Send(bench.Packet(x));
+  Trigger(
+      bench, [&bench] { return bench.finishes_.size() == 1; },
+      [&bench, z] {
+        bench.Push(z);
+        bench.Send(bench.Packet(z));
+      });
+  bench.Drain();
+  ExpectEvents(bench, {{y, kAborted}}, {x, z}, {}, 1, {}, 2);
+  bench.Expect(!z->rejected, "tag of a job whose stale packet went first rejected");
+  if (!bench.loader_finishes_.empty() && !bench.unknown_cycles_.empty()) {
+    bench.Expect(bench.unknown_cycles_[0] < bench.loader_finishes_[0].cycle,
+                 "stale packet not dropped ahead of the older job's packet");
+  }
+}
+
+// A stale sop held at the head with no job in the ring. The push of its job,
+// aborted at once, brings the job's step and the claim into one cycle.
+void StaleInStepCycle(Bench& bench) {
+  Job* a = bench.NewJob(0x5e, 40);
+  Job* b = bench.NewJob(0x5e, bench.RandomK());
+  bench.Send(bench.Packet(a));
+  for (int i = 0; i < 20; ++i) bench.Cycle();
+  bench.Expect(bench.unknowns_ == 0 && !bench.Ready(), "packet not held without a descriptor");
+  bench.Push(a);
+  bench.Abort(a);
+  bench.RunUntil([&] { return bench.StreamIdle(); }, 1000);
+  for (int i = 0; i < 4; ++i) bench.Cycle();
+  bench.Push(b);
+  bench.Send(bench.Packet(b));
+  bench.Drain();
+  ExpectEvents(bench, {{a, kAborted}}, {b}, {}, 1, {}, 1);
+  ExpectStaleInStep(bench, 0);
+  bench.Expect(!b->rejected, "tag rejected after a step that met its stale packet");
+}
+
+// Two queued jobs a and b with one tag, both aborted. a's stale sop reaches the
+// head in the cycle after a's step, which is b's step. The loader sees a's
+// reservation through its own event, so one event frees the tag and reserves
+// it again, and the tag stays reserved until b's stale packet.
+void StaleFreeAndReserve(Bench& bench) {
+  Job* a = bench.NewJob(0x6d, 40);
+  Job* b = bench.NewJob(0x6d, 40);
+  Job* c = bench.NewJob(0x6d, 40);
+  Job* d = bench.NewJob(0x6d, bench.RandomK());
+  bench.Push(a);
+  bench.Abort(a);
+  bench.Send(bench.Packet(a));
+  bench.Push(b);
+  bench.Abort(b);
+  bench.Send(bench.Packet(b));
+  Trigger(
+      bench, [&bench] { return !bench.reserve_and_free_.empty(); },
+      [&bench, c] {
+        bench.Expect(bench.Reserved(c->tag), "free won over a reservation of the same tag");
+        bench.Push(c);
+      });
+  Trigger(
+      bench, [&bench] { return bench.frees_.size() == 2; },
+      [&bench, d] {
+        bench.Push(d);
+        bench.Send(bench.Packet(d));
+      });
+  bench.Drain();
+  ExpectEvents(bench, {{a, kAborted}, {b, kAborted}}, {d}, {a->tag, b->tag}, 2, {a->tag, b->tag},
+               1);
+  bool joined = bench.reserve_and_free_.size() == 1 &&
+                bench.reserve_and_free_[0] == std::make_pair(a->tag, a->tag);
+  bench.Expect(joined, "reservation and free not carried by one event");
+  bench.Expect(c->slot >= 0 && c->rejected, "tag accepted while reserved by b's step");
+  bench.Expect(!d->rejected, "tag rejected after b's stale packet");
+}
+
+// A sop for a later job c fails the jobs ahead of it one per cycle. c is
+// aborted in cycle X while the beat is held, so the jobs not stepped by X
+// stay, and the beat is dropped in X + 1 as c's stale packet.
+void SkipToAborted(Bench& bench) {
+  std::vector<Job*> ahead;
+  for (int i = 0; i < 6; ++i) ahead.push_back(bench.NewJob(0x70 + i, bench.RandomK()));
+  Job* c = bench.NewJob(0x7c, 1024);
+  Job* e = bench.NewJob(0x7c, bench.RandomK());
+  for (Job* job : ahead) bench.Push(job);
+  bench.Push(c);
+  bench.Send(bench.Packet(c));
+  for (size_t i = 2; i < ahead.size(); ++i) bench.Send(bench.Packet(ahead[i]));
+  auto abort_cycle = std::make_shared<uint64_t>(0);
+  Trigger(
+      bench, [&bench] { return bench.loader_finishes_.size() == 1; },
+      [&bench, c, abort_cycle] {
+        *abort_cycle = bench.cycle();
+        bench.Abort(c);
+      });
+  Trigger(
+      bench, [&bench] { return bench.finishes_.size() == 3; },
+      [&bench, e] {
+        bench.Push(e);
+        bench.Send(bench.Packet(e));
+      });
+  bench.Drain();
+  std::vector<const Job*> loaded(ahead.begin() + 2, ahead.end());
+  loaded.push_back(e);
+  ExpectEvents(bench, {{ahead[0], kInputError}, {ahead[1], kInputError}, {c, kAborted}}, loaded, {},
+               1, {}, 5);
+  if (!bench.unknown_cycles_.empty() && bench.unknown_cycles_[0] != *abort_cycle + 1) {
+    bench.Fail("stale packet dropped in cycle %llu, abort seen from cycle %llu",
+               static_cast<unsigned long long>(bench.unknown_cycles_[0] - 1),
+               static_cast<unsigned long long>(*abort_cycle));
+  }
+  bench.Expect(!e->rejected, "tag of the skip target rejected");
 }
 
 // Two queued jobs with different tags are aborted and their tags are pushed
@@ -1087,6 +1300,8 @@ void AbortAfterLoaded(Bench& bench) {
 // and, for a job that placed no beat, reserves its tag. After D the input
 // error has completed the job and the abort finds nothing. The loader goes on
 // in the same way in every case, and the failed job's event leaves in D + 1.
+// A one-beat packet that meets the abort before D is the job's stale packet,
+// so the job reserves nothing.
 enum class Failure { kPassedOver, kSopCut, kOneBeat };
 
 void AbortMeetsInputError(Bench& bench, Failure failure, int offset) {
@@ -1121,17 +1336,13 @@ void AbortMeetsInputError(Bench& bench, Failure failure, int offset) {
 
   bool seen = offset < 0;
   bool queued = failure == Failure::kPassedOver || (seen && failure == Failure::kOneBeat);
+  bool stale = seen && failure == Failure::kOneBeat;
   int status = offset <= 0 ? kAborted : kInputError;
   std::vector<int> reserves;
-  if (offset <= 0 && queued) reserves.push_back(a->tag);
-  std::vector<int> frees;
-  int unknowns = 0;
-  if (seen && failure == Failure::kOneBeat) {
-    frees.push_back(a->tag);
-    unknowns = 1;
-  }
+  if (offset <= 0 && queued && !stale) reserves.push_back(a->tag);
+  int unknowns = stale ? 1 : 0;
   int free_alls = (failure == Failure::kPassedOver || queued) ? 1 : 2;
-  ExpectEvents(bench, {{a, status}}, {b}, reserves, unknowns, frees, free_alls);
+  ExpectEvents(bench, {{a, status}}, {b}, reserves, unknowns, {}, free_alls);
 
   if (bench.loader_finishes_.size() != 1) return;
   const Bench::LoaderFinish& finish = bench.loader_finishes_[0];
@@ -1255,6 +1466,12 @@ int main(int argc, char** argv) {
       {"abort_queued", AbortQueued},
       {"abort_later_job", AbortLater},
       {"abort_later_job_early_packet", AbortLaterEarlyPacket},
+      {"stale_no_job", StaleNoJob},
+      {"stale_sides_busy", StaleSidesBusy},
+      {"stale_claimed_ahead_of_live", StaleClaimedAheadOfLive},
+      {"stale_in_step_cycle", StaleInStepCycle},
+      {"stale_free_and_reserve", StaleFreeAndReserve},
+      {"skip_to_aborted", SkipToAborted},
       {"two_tags_aborted_stale_in_order", [](Bench& b) { TwoTagsAborted(b, Stale::kInOrder); }},
       {"two_tags_aborted_stale_reversed", [](Bench& b) { TwoTagsAborted(b, Stale::kReversed); }},
       {"two_tags_aborted_one_stale", [](Bench& b) { TwoTagsAborted(b, Stale::kFirstOnly); }},

@@ -207,6 +207,20 @@ void RegsModel::step(const CycleIn &in) {
   bool pop = read && offset == OFF_COMPLETION && !fifo_.empty();
   if (read && offset == OFF_COMPLETION && fifo_.empty()) sticky_set |= STICKY_COMP_EMPTY;
 
+  // Tags reserved in this cycle, by the loader's event or by an input error of a queued job that
+  // meets the job's abort. A push sees them at once.
+  bool event_reserve = in.reserve_valid;
+  unsigned event_reserve_tag = in.reserve_tag & 0xFF;
+  bool abort_reserve = false;
+  unsigned abort_reserve_tag = 0;
+  if (in.finish[0].valid && in.finish[0].status == ST_INPUT_ERROR && in.loader_queued) {
+    int j = find_slot(in.finish[0].slot);
+    if (j >= 0 && ring_[size_t(j)].abort) {
+      abort_reserve = true;
+      abort_reserve_tag = ring_[size_t(j)].desc.tag;
+    }
+  }
+
   bool push = false;
   Job pushed;
   if (write && offset == OFF_DESC_PUSH && full_strobes) {
@@ -224,8 +238,10 @@ void RegsModel::step(const CycleIn &in) {
       d.f1 = desc_f_ & 0x1FFF;
       d.f2 = (desc_f_ >> 16) & 0x1FFF;
       d.crc_poly = desc_crc_;
+      bool reserved_now = reserved_[d.tag] || (event_reserve && event_reserve_tag == d.tag) ||
+                          (abort_reserve && abort_reserve_tag == d.tag);
       bool legal = k_in_lte_set(d.k) && (d.f1 % 2 == 1) && (d.f2 % 2 == 0) && d.f1 < d.k &&
-                   d.f2 < d.k && !reserved_[d.tag];
+                   d.f2 < d.k && !reserved_now;
       if (!legal) {
         pushed.done = true;
         pushed.status = ST_REJECTED;
@@ -254,9 +270,7 @@ void RegsModel::step(const CycleIn &in) {
   }
 
   // Finish events and decisions. An input error from the loader that meets an abort of its
-  // decision cycle completes the job ABORTED, and a job that placed no beat reserves its tag.
-  bool abort_reserve = false;
-  unsigned abort_reserve_tag = 0;
+  // decision cycle completes the job ABORTED.
   for (unsigned source = 0; source < 3; ++source) {
     const FinishIn &f = in.finish[source];
     if (!f.valid) continue;
@@ -264,11 +278,7 @@ void RegsModel::step(const CycleIn &in) {
     if (j < 0) continue;
     Job &job = ring_[size_t(j)];
     unsigned status = f.status;
-    if (source == 0 && status == ST_INPUT_ERROR && job.abort) {
-      status = ST_ABORTED;
-      abort_reserve = in.loader_queued;
-      abort_reserve_tag = job.desc.tag;
-    }
+    if (source == 0 && status == ST_INPUT_ERROR && job.abort) status = ST_ABORTED;
     job.done = true;
     job.status = status;
     job.halves = f.halves;
@@ -318,7 +328,7 @@ void RegsModel::step(const CycleIn &in) {
   // free of the same tag survives it.
   if (in.free_all) reserved_.reset();
   if (in.free_valid) reserved_.reset(in.free_tag & 0xFF);
-  if (in.reserve_valid) reserved_.set(in.reserve_tag & 0xFF);
+  if (event_reserve) reserved_.set(event_reserve_tag);
   if (abort_reserve) reserved_.set(abort_reserve_tag);
 
   // Register writes

@@ -350,6 +350,9 @@ class Bench {
   LoadEntry loader_cur() const { return unpack_load_entry(dut_->ring_loader_cur); }
   LoadEntry loader_next() const { return unpack_load_entry(dut_->ring_loader_next); }
   SlotEntry ctrl_next() const { return unpack_slot_entry(dut_->ring_ctrl_next.data()); }
+  bool port_reserved(unsigned tag) const {
+    return ((dut_->ring_loader_reserved.data()[tag / 32] >> (tag % 32)) & 1u) != 0;
+  }
 
  private:
   void idle_inputs() { drive(CycleIn()); }
@@ -428,14 +431,22 @@ class Bench {
       if (got != model_.ring()[j].desc.tag)
         fail("ring_loader_slot_tag[%u] 0x%02x, model 0x%02x", slot, got, model_.ring()[j].desc.tag);
     }
+    for (unsigned tag = 0; tag < 256; ++tag) {
+      if (port_reserved(tag) != model_.reserved(tag)) {
+        fail("ring_loader_reserved[0x%02x] %d, model %d", tag, port_reserved(tag),
+             model_.reserved(tag));
+        break;
+      }
+    }
     compare_ports();
   }
 
   // Random finish, decision and loader events, only at legal targets. As in the engine, a job
   // marked aborted is never decided and finishes ABORTED, except that the loader may still
   // report an input error that the ring turns into ABORTED. The loader reserves a tag only with
-  // a job it finishes ABORTED before the job placed a beat, and ends one reservation only with
-  // an unknown packet.
+  // a job it finishes ABORTED before the job placed a beat, and not always then, because a job
+  // whose stale packet went first reserves nothing. It ends one reservation only with an
+  // unknown packet.
   void random_environment(CycleIn &in) {
     const auto &ring = model_.ring();
     const uint16_t aborted = model_.abort_mask();
@@ -462,7 +473,7 @@ class Bench {
         f.crc_pass = false;
         f.stop = 0;
         in.loader_queued = chance(0.5);
-        in.reserve_valid = f.status == ST_ABORTED && in.loader_queued;
+        in.reserve_valid = f.status == ST_ABORTED && in.loader_queued && chance(0.8);
         in.reserve_tag = tag_of(f.slot);
       } else {
         f.status = slot_aborted ? unsigned(ST_ABORTED) : random(4);
@@ -1040,7 +1051,7 @@ void test_reserved_tags(Bench &b) {
   b.push_tag(0xFF);
   expect_rejections(b, {false, true, false});
 
-  // A reservation in the push cycle is not seen by that push
+  // A reservation in the push cycle is seen by that push
   b.next().free_all = true;
   b.idle(1);
   const int slot = push_aborted(b, 0x77);
@@ -1056,7 +1067,7 @@ void test_reserved_tags(Bench &b) {
   b.loader_finish_next(unsigned(slot), ST_ABORTED, true);
   b.cycle(apb);
   b.push_tag(0x77);
-  expect_rejections(b, {false, false, true});
+  expect_rejections(b, {false, true, true});
 
   // Reserved tags survive until they are freed
   for (unsigned tag = 0; tag < 256; tag += 17) reserve(b, tag);
@@ -1215,6 +1226,92 @@ void test_abort_meets_input_error(Bench &b) {
     b.expect_eq(got[0].status, ST_INPUT_ERROR, "input error wins");
     b.expect_eq(got[2].status, ST_ABORTED, "tag not reserved by an input error");
   }
+}
+
+// Writes DESC_PUSH and sets the side inputs of its access cycle.
+void push_in_access(Bench &b, unsigned tag, const std::function<void()> &in_access) {
+  ApbIn apb;
+  apb.psel = true;
+  apb.pwrite = true;
+  apb.paddr = OFF_DESC_PUSH;
+  apb.pwdata = tag;
+  apb.pstrb = 0xF;
+  b.cycle(apb);
+  apb.penable = true;
+  in_access();
+  b.cycle(apb);
+}
+
+// A loader event that reserves a tag and a push of that tag in one cycle. The
+// push is rejected, although the loader port shows the reservation only from
+// the next cycle.
+void test_reserve_in_push_cycle(Bench &b) {
+  unsigned f1, f2;
+  legal_params(1024, f1, f2);
+  b.write(OFF_DESC_K, 1024);
+  b.write(OFF_DESC_F, (f2 << 16) | f1);
+
+  int slot = push_aborted(b, 0x44);
+  b.expect(slot >= 0, "job with a free tag accepted");
+  push_in_access(b, 0x44, [&] {
+    b.expect(!b.port_reserved(0x44), "tag reserved before the event");
+    b.loader_finish_next(unsigned(slot), ST_ABORTED, true);
+  });
+  b.expect(b.port_reserved(0x44), "reservation not on the loader port after the event");
+
+  // A reservation of another tag in the push cycle
+  slot = push_aborted(b, 0x45);
+  push_in_access(b, 0x46, [&] { b.loader_finish_next(unsigned(slot), ST_ABORTED, true); });
+
+  // A step that reserves nothing, as for a job whose stale packet went first
+  slot = push_aborted(b, 0x47);
+  push_in_access(b, 0x47, [&] {
+    b.loader_finish_next(unsigned(slot), ST_ABORTED, true);
+    b.next().reserve_valid = false;
+  });
+  b.expect(!b.port_reserved(0x47), "tag reserved by a step without a reservation");
+
+  // A reservation and a free of the same tag in the push cycle
+  slot = push_aborted(b, 0x48);
+  push_in_access(b, 0x48, [&] {
+    b.loader_finish_next(unsigned(slot), ST_ABORTED, true);
+    b.next().free_valid = true;
+    b.next().free_tag = 0x48;
+    b.next().unknown_packet = true;
+  });
+  expect_rejections(b, {false, true, false, false, false, false, false, true});
+}
+
+// An input error of a queued job that meets the job's abort reserves the tag in
+// the cycle in which it arrives, and a push of the tag in that cycle is
+// rejected. Neither an input error of a job that placed a beat nor one of a job
+// that no abort marked reserves anything.
+void test_meets_error_in_push_cycle(Bench &b) {
+  unsigned f1, f2;
+  legal_params(2048, f1, f2);
+  b.write(OFF_DESC_K, 2048);
+  b.write(OFF_DESC_F, (f2 << 16) | f1);
+
+  int slot = push_aborted(b, 0x51);
+  b.expect(slot >= 0, "job with a free tag accepted");
+  push_in_access(b, 0x51, [&] { b.loader_finish_next(unsigned(slot), ST_INPUT_ERROR, true); });
+  b.expect(b.port_reserved(0x51), "meets-error reservation not on the loader port");
+  b.push_tag(0x51);
+
+  // The job had placed a beat
+  slot = push_aborted(b, 0x52);
+  push_in_access(b, 0x52, [&] { b.loader_finish_next(unsigned(slot), ST_INPUT_ERROR, false); });
+
+  // No abort
+  b.push_tag(0x53);
+  slot = int(b.slot_at(unsigned(b.model().ring().size() - 1)));
+  push_in_access(b, 0x53, [&] { b.loader_finish_next(unsigned(slot), ST_INPUT_ERROR, true); });
+
+  // A meets-error reservation of one tag and a push of another
+  slot = push_aborted(b, 0x54);
+  push_in_access(b, 0x55, [&] { b.loader_finish_next(unsigned(slot), ST_INPUT_ERROR, true); });
+  b.push_tag(0x54);
+  expect_rejections(b, {false, true, true, false, false, false, false, false, false, true});
 }
 
 void test_statistics(Bench &b) {
@@ -1413,6 +1510,8 @@ int main(int argc, char **argv) {
       {"reserved_tags", test_reserved_tags},
       {"reserved_tags_apart", test_reserved_tags_apart},
       {"abort_meets_input_error", test_abort_meets_input_error},
+      {"reserve_in_push_cycle", test_reserve_in_push_cycle},
+      {"meets_error_in_push_cycle", test_meets_error_in_push_cycle},
       {"statistics", test_statistics},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"geometry", test_geometry},
