@@ -588,3 +588,117 @@ a layout of the whole loader with its macros placed by hand on a smaller die.
      - None found
      - None needed
      - None
+
+Stale packets of jobs aborted while queued
+------------------------------------------
+
+A job aborted while queued reserved its tag at the loader's step for it, and
+only a placed ``sop`` beat could end the reservation. With no job in the
+engine the stale ``sop`` was never placed, and when the stale packet came
+before the loader's step its drop went before the reservation, so in both
+cases every later push of the tag was rejected and, in the first, the input
+stream stopped. Now a packet belongs to the oldest job not yet stepped with its
+tag, a packet of an aborted job or with a reserved tag is dropped whether or
+not a job waits, a job whose stale packet went first reserves nothing, and the
+ring exports its reserved-tag flops to the loader (``ring_loader_reserved``).
+Before the RTL, the plan of the change was worked cycle by cycle against the
+requirements and the interface. The first two rows are the faults that led to
+the change, the next six are faults found in the plan, and the others are
+cases found sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Push tag 42 alone and abort it before any beat. Its stale packet
+       arrives after the loader's step. No expected job exists, so the
+       ``sop`` waits at the head for good, the reservation never ends and
+       every push of tag 42 is rejected.
+     - High, hang
+     - A stale ``sop`` is placed and dropped without an expected job or a
+       free side, which ends the reservation.
+     - ``stale_after_abort``, ``stale_drop_push_sweep``, unit test
+       ``stale_no_job``
+   * - X (tag 1) and Y (tag 2) queued, Y aborted, Y's stale packet arrives
+       before X's. It is dropped at once, and the loader's step for Y after
+       X's last beat reserves tag 2 with nothing left to end it.
+     - High, legal pushes rejected
+     - The aborted job claims its stale packet until its step, and a job
+       whose stale packet was dropped reserves nothing.
+     - ``stale_ahead_of_older``, unit test ``stale_claimed_ahead_of_live``
+   * - The plan let a push see a reservation a cycle after the loader. A push
+       of the aborted tag in the first APB access after the abort of the
+       expected job was accepted. If that job was aborted in turn, one
+       reserved flop stood for two stale packets, and the second one loaded
+       into a later legal job with the tag.
+     - High, stale packet loads
+     - The push check ORs the reservation made in the push cycle into the
+       reserved flops, so a push sees it in the cycle of the ABORTED
+       completion, as the loader does.
+     - ``stale_arrival_sweep``, ``stale_drop_push_sweep``, unit tests
+       ``reserve_in_push_cycle`` and ``meets_error_in_push_cycle``
+   * - The plan allowed the upstream block to withhold the packet of an
+       aborted job. The engine cannot tell that packet from the next one with
+       the tag, so a later packet sent ahead of its descriptor is dropped and
+       its job waits for input.
+     - High, lost packet
+     - The interface requires one packet for every descriptor that is not
+       rejected, aborted jobs included, and states what happens otherwise.
+       The README lists the limit.
+     - None, a rule of the interface
+   * - The plan scanned for the owner of a packet from the expected job,
+       which the interface defines as neither finished nor aborted. In the
+       step for an aborted job, its own stale ``sop`` at the head would find
+       no owner, be dropped as unknown, and the step would reserve the tag in
+       the same cycle, leaving it reserved.
+     - Medium
+     - The scan starts at the loader's pointer, the job of its next step, and
+       the interface speaks of jobs not yet stepped.
+     - ``tag_reserve_stale_sweep``, ``sop_cut_abort_next``, unit test
+       ``stale_in_step_cycle``
+   * - The target of a skip is aborted while the beat is held. The plan did
+       not say whether the beat is claimed again, and a kept claim would load
+       the packet into a job that then completes as a queued abort.
+     - Low
+     - A held beat is judged again in every cycle. An abort with access cycle
+       X stops the skip, and the beat is dropped in X + 1 as the target's
+       stale packet.
+     - ``stale_held_skip``, ``later_tag_with_rejected``, unit test
+       ``skip_to_aborted``
+   * - The interface said that the steps of rejected and aborted jobs place
+       no ``sop`` beat, and a stale ``sop`` can now be dropped in them, so
+       one event can carry a reservation and the end of another tag's
+       reservation, or of the same tag's.
+     - Low
+     - The sentence now says that no beat is placed into a job. A
+       reservation wins over the end of the same tag's reservation in the
+       loader's view and in the ring.
+     - Unit test ``stale_free_and_reserve``
+   * - The mark of a job whose stale packet was dropped is set in the cycle
+       of its step, when the ``sop`` is at the head in that cycle. With no
+       priority, a stale mark could outlive its job and let a later job in
+       that slot skip its reservation.
+     - Low
+     - The clear at the step wins, and the marks are reset.
+     - Unit test ``stale_in_step_cycle``
+   * - A packet that arrives before its descriptor, with a tag that is
+       neither reserved nor a pending abort's, waits at the head as before.
+     - None found
+     - None needed
+     - ``stale_drop_push_sweep``, checker assertion ``a_sop_held_without_job``
+   * - Rule of the end of every reservation: a tag is reserved only at the
+       loader's step for its job, so every reservation belongs to an older
+       job whose packet comes ahead of the one placed into the expected job.
+     - None found
+     - None needed
+     - ``tag_reserve_one_beat``, ``tag_reuse_two_aborts``
+   * - One-beat and malformed stale packets, a stale ``sop`` that cuts a
+       loading job, rejected pushes between jobs, a full ring and a reset
+       during a drop or a skip.
+     - None found
+     - None needed
+     - ``soak_random``, ``sop_cut_abort_next``, unit tests
