@@ -497,13 +497,14 @@ namespace {
 // STALE PACKET OF A QUEUED ABORT
 
 // The job `aborted` is aborted while queued behind the loading job `ahead`, whose last beat is
-// placed in T. The loader reaches it in T + 1, so it finishes ABORTED in S = T + 2 and its tag is
-// reserved from S. Its stale packet follows with a gap of `gap` cycles, and its sop beat is
-// placed in D, not before T + 2. With no waiting job of the tag the packet is dropped, which sets
-// UNKNOWN_PACKET and ends the reservation in D + 1. A push of the tag in P is rejected for
-// S < P <= D + 1. An accepted push that waits from P + 1 <= D takes the stale packet instead, and
-// the job `behind` is then passed over with INPUT_ERROR. The pushed job carries the aborted job's
-// data, so it decodes exactly whichever packet it takes.
+// placed in T. The loader's step for it is T + 1, so it finishes ABORTED in S = T + 2. Its stale
+// packet follows with a gap of `gap` cycles, and its sop beat is placed in D, the cycle in which
+// it reaches the head. Without a gap D = T + 1, the cycle of the step, so the packet is the
+// aborted job's own stale packet and the step reserves nothing. With a gap the tag is reserved
+// from S, and the loader drops the packet as stale even when a pushed job of the tag waits. Either
+// way the drop sets UNKNOWN_PACKET in D + 1, which also ends a reservation, so a push of the tag
+// in P is rejected only for a reservation and S < P <= D + 1. The stale packet never loads the
+// pushed job, and `behind` and the pushed job decode their own packets.
 void stale_trial(Env& env, uint64_t gap, long push_offset, int& tag, std::set<long>& from_finish,
                  std::set<long>& from_drop) {
   const JobPtr ahead = k512_job(env, next_tag(tag));
@@ -514,8 +515,7 @@ void stale_trial(Env& env, uint64_t gap, long push_offset, int& tag, std::set<lo
   env.push(behind);
   expect_status(aborted, JOB_ABORTED);
   env.abort(aborted->desc.tag);
-  const JobPtr reuse = env.make_job_custom(aborted->desc, aborted->bits, aborted->sys,
-                                           aborted->par1, aborted->par2, aborted->tail);
+  const JobPtr reuse = awgn_job(env, aborted->desc, 2.0);
   env.stage(reuse->desc);
   const LlrPacket stale = env.build_packet(*aborted, true);
   const size_t ahead_beats = size_t(packet_beats(ahead->desc));
@@ -542,10 +542,10 @@ void stale_trial(Env& env, uint64_t gap, long push_offset, int& tag, std::set<lo
   for (size_t beat = 1; beat < ahead_beats; ++beat) placed = head_cycle(takes, beat, placed);
   const uint64_t done = placed;
   const uint64_t finish = done + 2;
-  const uint64_t stale_placed = std::max(head_cycle(takes, ahead_beats, done), done + 2);
+  const uint64_t stale_placed = head_cycle(takes, ahead_beats, done);
   const uint64_t drop = stale_placed + 1;
-  const bool refused = push_cycle > finish && push_cycle <= drop;
-  const bool takes_stale = !refused && push_cycle + 1 <= stale_placed;
+  const bool reserved = stale_placed > done + 1;
+  const bool refused = reserved && push_cycle > finish && push_cycle <= drop;
   from_finish.insert(long(push_cycle) - long(finish));
   from_drop.insert(long(push_cycle) - long(drop));
   const std::string where = "gap " + std::to_string(gap) + ", aborted job finished in S=" +
@@ -560,21 +560,19 @@ void stale_trial(Env& env, uint64_t gap, long push_offset, int& tag, std::set<lo
               ", planned for " + std::to_string(planned_done) +
               " from one beat per cycle while the packet loads");
   }
-  expect_status(behind, takes_stale ? JOB_INPUT_ERROR : JOB_OK);
-  behind->may_decode = true;  // its packet is sent in every outcome
+  expect_status(behind, JOB_OK);
   expect_probe(reuse, refused);
   env.run_until([&] { return env.cycle() > drop + 2; }, 100, "the stale placement");
 
   // rest of the stream
-  check_sticky(env, where, "after the stale sop", takes_stale ? 0 : STATUS_UNKNOWN_PACKET);
+  check_sticky(env, where, "after the stale sop", STATUS_UNKNOWN_PACKET);
   const JobPtr closer = k40_job(env, next_tag(tag));
   env.push(closer);
   env.send_packet(behind);
   env.send_packet(reuse);
   env.send_packet(closer);
   settle(env);
-  check_sticky(env, where, "after the later packets",
-               takes_stale || refused ? STATUS_UNKNOWN_PACKET : 0);
+  check_sticky(env, where, "after the later packets", refused ? STATUS_UNKNOWN_PACKET : 0);
   env.note(where + check_statuses(env, where,
                                   {{"ahead", ahead}, {"aborted", aborted}, {"behind", behind},
                                    {"push", reuse}, {"closer", closer}}));
@@ -583,8 +581,8 @@ void stale_trial(Env& env, uint64_t gap, long push_offset, int& tag, std::set<lo
 }  // namespace
 
 // A push of a job's tag swept around the start and the end of the reservation that its abort
-// while queued makes, with the stale packet arriving as the loader completes the job and twelve
-// cycles later.
+// while queued makes, with the stale packet arriving in the loader's step for the job, which then
+// reserves nothing, and twelve cycles later.
 HTD_TEST(tag_reserve_stale_sweep, 1500000) {
   begin(env);
   env.set_poll_mode(Env::PollMode::Level);
@@ -863,8 +861,8 @@ enum Between { BETWEEN_REJECTED, BETWEEN_ABORTED };
 const char* const kBetweenNames[2] = {"J2 rejected", "J2 aborted"};
 
 // What becomes of J3 and of the sop beat of its packet
-enum Fate { FATE_LOADS, FATE_DROPPED, FATE_FAILED, FATE_ABORTED_LOADING };
-const char* const kFateNames[4] = {"J3 loads", "sop dropped in D", "J3 failed in its step",
+enum Fate { FATE_LOADS, FATE_DROPPED, FATE_HELD, FATE_ABORTED_LOADING };
+const char* const kFateNames[4] = {"J3 loads", "sop dropped in D", "held sop dropped in D + 2",
                                    "J3 aborted while loading"};
 
 struct Reservation {
@@ -896,10 +894,11 @@ std::string offset_text(const char* base, long offset) {
 // INPUT_ERROR in D + 1, J2 takes its own step in D + 1 and the beat goes into J3 in D + 2, which
 // ends every reservation in D + 3. An aborted J2 completes in D + 2 and is reserved from then.
 // An abort of J3 reaches the loader in the cycle after its access cycle:
-//  - written before D, it is seen by the placement, which finds no waiting job with J3's tag, so
-//    the packet is dropped and J1 keeps waiting
-//  - written in D or D + 1, the loader fails J3 in its own step in D + 2, J3 completes in D + 3
-//    and is reserved from then, and the sop beat waits at the head until a later job is pushed
+//  - written before D, it is seen by the placement, which finds the packet to be J3's stale
+//    packet, so the packet is dropped, J1 keeps waiting and the later step for J3 reserves nothing
+//  - written in D or D + 1, the held beat is placed in D + 2, the cycle of the loader's step for
+//    J3, as J3's stale packet, so it is dropped at once, J3 completes in D + 3 and its tag is not
+//    reserved
 //  - written from D + 2 on, it finds the beat placed into loading J3, which completes ABORTED two
 //    cycles after the write
 // With an abort the older tag is pushed in D + 4 or two cycles after the abort, whichever is
@@ -976,7 +975,7 @@ void pass_over_trial(Env& env, const PassPlan& plan, int& tag, std::set<long>& o
     if (abort_cycle + 1 <= placed) {
       fate = FATE_DROPPED;
     } else if (abort_cycle + 1 <= into_matched) {
-      fate = FATE_FAILED;
+      fate = FATE_HELD;
     } else {
       fate = FATE_ABORTED_LOADING;
     }
@@ -990,7 +989,6 @@ void pass_over_trial(Env& env, const PassPlan& plan, int& tag, std::set<long>& o
     between_reservation = {placed + 2, every_end};
   }
   Reservation matched_reservation;
-  if (fate == FATE_FAILED) matched_reservation = {into_matched + 1, kNever};
   auto reservation_of = [&](int probe_tag) {
     if (probe_tag == older_tag) return older_reservation;
     if (probe_tag == between_tag) return between_reservation;
@@ -1022,14 +1020,10 @@ void pass_over_trial(Env& env, const PassPlan& plan, int& tag, std::set<long>& o
   }
 
   // rest of the stream
-  if (fate != FATE_FAILED) wait_input(env);
-  check_sticky(env, where, "after the trial", fate == FATE_DROPPED ? STATUS_UNKNOWN_PACKET : 0);
+  wait_input(env);
+  check_sticky(env, where, "after the trial", beat_into_matched ? 0 : STATUS_UNKNOWN_PACKET);
   const JobPtr closer = k40_job(env, next_tag(tag));
   env.push(closer);
-  if (fate == FATE_FAILED) {
-    wait_input(env);
-    check_sticky(env, where, "after the held sop beat", STATUS_UNKNOWN_PACKET);
-  }
   if (fate == FATE_DROPPED) env.send_packet(first);
   for (const JobPtr& probe : probes) env.send_packet(probe);
   env.send_packet(closer);
@@ -1106,11 +1100,10 @@ constexpr size_t kCutKept = 20;  // beats of J1's packet ahead of J2's sop beat
 // J1 loads a K=512 packet that stops after kCutKept beats, and J2's packet follows without a gap,
 // so J2's sop beat reaches the head in H and the cut is placed there. J1 completes INPUT_ERROR in
 // H + 1, and the sop beat is placed again from H + 1, into J2 once the loader reaches it.
-//  - An abort of J2 up to H is seen before that placement, so the loader fails J2 in H + 1, J2
-//    completes ABORTED in H + 2 and its tag is reserved from H + 2. J3 is expected from H + 2,
-//    the beat is dropped there as a packet of no waiting job, and UNKNOWN_PACKET and the end of
-//    the reservation follow in H + 3. A push of J2's tag from H + 2 to H + 4 is rejected only in
-//    H + 3, and it lands too late to take the dropped packet.
+//  - An abort of J2 up to H is seen before that placement, so the beat placed in H + 1, the
+//    cycle of the loader's step for J2, is J2's stale packet. It is dropped, UNKNOWN_PACKET is
+//    set in H + 2, and J2 completes ABORTED in H + 2 without a reservation of its tag. A push of
+//    J2's tag from H + 2 to H + 4 is accepted, and it lands too late to take the dropped packet.
 //  - From H + 1 on the abort meets loading J2, which completes ABORTED two cycles after the write
 //    with no reservation, and J2's tag is pushed two cycles after the abort.
 void cut_abort_trial(Env& env, long offset, uint64_t push_delay, int& tag,
@@ -1185,10 +1178,7 @@ void cut_abort_trial(Env& env, long offset, uint64_t push_delay, int& tag,
   expect_status(cut, JOB_INPUT_ERROR);
   expect_status(next, JOB_ABORTED);
   expect_status(third, JOB_OK);
-  Reservation reservation;
-  if (queued) reservation = {into_next + 1, into_next + 2};
-  const bool refused = reservation.refuses(push_cycle);
-  expect_probe(probe, refused);
+  expect_probe(probe, false);
   check_irq(env, where, timeline, head + 1);
 
   // rest of the stream
@@ -1200,7 +1190,7 @@ void cut_abort_trial(Env& env, long offset, uint64_t push_delay, int& tag,
   env.send_packet(probe);
   env.send_packet(closer);
   settle(env);
-  check_sticky(env, where, "after the later packets", refused ? STATUS_UNKNOWN_PACKET : 0);
+  check_sticky(env, where, "after the later packets", 0);
 
   // J2's tag is free after the trial
   const JobPtr reuse = clone_job(env, next, next->desc.tag);
