@@ -40,11 +40,11 @@ cycles in which the beats are taken, by the rules of the input stream. A
 beat reaches the head of the input buffer in the cycle after it is taken, or
 in the cycle after the beat ahead of it leaves, and while a packet loads or
 is dropped it is placed there. A ``sop`` beat is placed on reaching the head
-when no load or drop is in progress, the expected job exists and a side is
-free, and one cycle later when it cuts a packet or ends a drop. The tests
-plan their aborts and pushes from a beat taken early in a load, assuming one
-beat per cycle from there, and report an error when the measured placement
-differs from the plan.
+when no load or drop is in progress and, unless its packet is stale, the
+expected job exists and a side is free. It is placed one cycle later when it
+cuts a packet or ends a drop. The tests plan their aborts and pushes from a
+beat taken early in a load, assuming one beat per cycle from there, and report
+an error when the measured placement differs from the plan.
 
 SISO busy count
 ~~~~~~~~~~~~~~~
@@ -472,27 +472,27 @@ Abort and reset
        D + 1 and the beat goes into J3 in D + 2, so every reservation ends in
        D + 3. A push of the older tag swept from D - 2 to D + 6 is rejected
        up to D + 3. A push of the aborted J2's tag over the same cycles is
-       rejected only in D + 3, because J2 completes in D + 2. An abort of J3
-       is swept from D - 2 to D + 4. Written before D, it is seen at the
-       placement, which then finds no waiting job with the tag, so the
-       packet is dropped with ``UNKNOWN_PACKET`` and J1 later decodes its
-       own packet. Written in D or D + 1, it makes the loader fail J3 in its
-       own step in D + 2, so J3 completes in D + 3 with its tag reserved and
-       the held beat is dropped once a later job is pushed. Written from
-       D + 2 on, it meets the beat placed into J3, which completes ABORTED
-       as a loading job. J3 and the later jobs decode exactly, and every tag
-       is accepted again after the trial.
+       rejected in D + 2 and D + 3, because J2 completes in D + 2. An abort
+       of J3 is swept from D - 2 to D + 4. Written before D, it makes the
+       packet J3's stale packet, which is dropped in D with
+       ``UNKNOWN_PACKET`` while J1 keeps waiting. Written in D or D + 1, it
+       stops the skip, and the held beat is dropped in the cycle after the
+       write. Written from D + 2 on, it meets the beat placed into J3, which
+       completes ABORTED as a loading job. The take of the third beat shows
+       when the ``sop`` beat left the head. J3's tag is never reserved, J3
+       and the later jobs decode exactly, and every tag is accepted again
+       after the trial.
    * - ``sop_cut_abort_next``
      - The ``sop`` beat of the next job J2 cuts the packet of loading J1 and
        reaches the head in H, and J1 completes INPUT_ERROR in H + 1, checked
-       on ``irq``. An abort of J2 is swept from H - 3 to H + 4. Up to H, J2
-       is failed in its own step and completes ABORTED in H + 2 with its tag
-       reserved. The third job J3 is expected from H + 2, where the held beat
-       is dropped with ``UNKNOWN_PACKET``, so a push of J2's tag is rejected
-       in H + 3 and accepted in H + 2 and H + 4. From H + 1 on the beat is
-       part of loading J2, which completes ABORTED two cycles after the write
-       without ``UNKNOWN_PACKET`` or a reservation. J3 decodes exactly, and
-       J2's tag is accepted after the trial.
+       on ``irq``. An abort of J2 is swept from H - 3 to H + 4. Up to H, the
+       beat placed in H + 1, the loader's step for J2, is J2's stale packet.
+       It is dropped with ``UNKNOWN_PACKET``, and J2 completes ABORTED in
+       H + 2 without a reservation, so a push of J2's tag from H + 2 to
+       H + 4 is accepted. From H + 1 on the beat is part of loading J2, which
+       completes ABORTED two cycles after the write without
+       ``UNKNOWN_PACKET`` or a reservation. J3 decodes exactly, and J2's tag
+       is accepted after the trial.
    * - ``abort_closed_job``
      - Aborts of a rejected job and second aborts of an aborted job, while
        their completions wait behind an older job. Each sets
@@ -515,13 +515,15 @@ Abort and reset
      - Tag reservation after a queued abort, cleared both ways
    * - ``tag_reserve_stale_sweep``
      - A job aborted while queued behind a loading K=512 job is completed by
-       the loader, which reserves its tag from S, two cycles after the last
-       beat ahead is placed. Its stale packet follows with no gap and with a
-       gap of 12 cycles. A push of the tag swept from five cycles before S to
-       five after the end of the reservation, the cycle after the stale
-       ``sop`` beat is placed, is rejected in between. An accepted push that
-       is waiting when the stale beat is placed takes the stale packet, and
-       the job behind the aborted one completes INPUT_ERROR.
+       the loader in S, two cycles after the last beat ahead is placed. Its
+       stale packet follows with no gap, and is then dropped in the loader's
+       step for the job, which reserves nothing. With a gap of 12 cycles the
+       tag is reserved from S to the cycle after the stale ``sop`` beat is
+       placed. A push of the tag is swept from five cycles before S to five
+       after the end of the reservation and is rejected exactly while the
+       tag is reserved. The stale packet is dropped with ``UNKNOWN_PACKET``
+       even when an accepted push of the tag waits, and every pushed job
+       decodes its own packet.
    * - ``tag_reserve_one_beat``
      - Two tags reserved by queued aborts, then a one-beat packet for the
        expected job, placed in D. The job completes INPUT_ERROR in D + 1,
@@ -537,6 +539,39 @@ Abort and reset
        job of its tag in both tag orders, and with the new packets first after
        a later job's packet. A tag stays reserved until its own stale packet
        is dropped, and no stale packet is placed.
+   * - ``stale_after_abort``
+     - A tag reserved by a queued abort with no other job in the engine. Its
+       stale packet, sent after the completion is read, is placed in D with
+       no expected job and dropped, and ``UNKNOWN_PACKET`` is set in D + 1.
+       A push of the tag in D + 1 is rejected, one in D + 3 is accepted and
+       decodes its own packet, and every beat is taken one per cycle.
+   * - ``stale_ahead_of_older``
+     - Queued jobs X and Y with Y aborted, and Y's stale packet sent ahead of
+       X's. The stale packet is dropped at once and X loads right after it.
+       Y completes ABORTED after X's step without a reservation, so a push of
+       Y's tag in the cycle of that completion is accepted.
+   * - ``stale_arrival_sweep``
+     - The expected job is aborted in A, its tag is pushed in A + 2, and its
+       packet reaches the head in H, from A - 3 to A + 8, ahead of the new
+       job's packet. Up to H = A the packet loads the aborted job. In A + 1
+       it is dropped in the loader's step for the job, which reserves
+       nothing, so the push is accepted. From A + 2 on the push is rejected,
+       the packet is dropped as stale and a push in H + 2 is accepted. A
+       dropped packet sets ``UNKNOWN_PACKET`` in H + 1, and the new job
+       decodes its own packet.
+   * - ``stale_drop_push_sweep``
+     - A reserved tag whose stale packet is placed in D with no job in the
+       engine. A push of the tag swept from D - 3 to D + 3 is rejected up to
+       D + 1 and accepted from D + 2, and the input is never held.
+   * - ``stale_held_skip``
+     - J3's ``sop`` beat is placed in D and passes over J1 and J2, and an
+       abort of J3 is swept from D - 2 to D + 3. Written before D, it makes
+       the beat J3's stale packet, dropped in D while J1 and J2 keep waiting.
+       Written in D or D + 1, it stops the skip, so only the jobs stepped by
+       then fail, and the beat is dropped in the cycle after the write.
+       Written later, it aborts J3 while loading. The beat takes,
+       ``UNKNOWN_PACKET`` and ``LEVEL`` show each case, and J3's tag is never
+       reserved.
    * - ``reset_mid_traffic``
      - Reset while one job decodes, the next one's packet is partly loaded
        with beats pending, and two jobs wait behind them. The test fails
@@ -826,8 +861,9 @@ CI and are marked (long).
        the ``sop`` beat that cuts a loading packet gives ABORTED up to the
        cycle of the beat and INPUT_ERROR after it. A queued job whose abort
        the loader sees before a beat is placed into it is failed in its own
-       step and reserves its tag, and a beat placed in the cycle of the
-       abort write is part of the loading job. Later jobs decode exactly,
+       step and reserves its tag unless its stale packet is dropped by then,
+       and a beat placed in the cycle of the abort write is part of the
+       loading job. Later jobs decode exactly,
        also after an abort in any cycle of a half.
    * - Abort of a closed job
      - Abort (interface)
@@ -855,18 +891,23 @@ CI and are marked (long).
      - ``tag_reuse_after_abort``, ``tag_reuse_two_aborts``, ``tag_duplicate``,
        ``tag_reserve_stale_sweep``, ``tag_reserve_one_beat``,
        ``abort_sweep_input_error``, ``abort_sweep_later_tag``,
-       ``later_tag_with_rejected``, ``sop_cut_abort_next``, every test
+       ``later_tag_with_rejected``, ``sop_cut_abort_next``,
+       ``stale_after_abort``, ``stale_ahead_of_older``,
+       ``stale_arrival_sweep``, ``stale_drop_push_sweep``,
+       ``stale_held_skip``, every test
      - Completions and output packets carry their job's tag. A tag aborted
        while queued is rejected until its stale packet is dropped or a later
        job's packet loads. With two live jobs on one tag, packets and aborts
        act on the older. Pushes swept across the reservation see it from the
-       cycle after the aborted job finishes to the cycle after the placement
-       that ends it, also when that placement is a one-beat packet. A job
-       rejected at push or aborted while queued takes a step of its own when
-       a later job's packet passes over it, which moves the end of every
-       reservation a cycle later. A stale ``sop`` beat held while its job
-       is failed is dropped as soon as a later job is expected, and the drop
-       ends that tag's reservation.
+       cycle in which the aborted job finishes to the cycle after the
+       placement that ends it, also when that placement is a one-beat
+       packet. A job rejected at push or aborted while queued takes a step
+       of its own when a later job's packet passes over it, which moves the
+       end of every reservation a cycle later. A stale packet is dropped as
+       soon as its ``sop`` beat reaches the head, with or without an expected
+       job. A packet dropped before or in the loader's step for its aborted
+       job leaves no reservation, and an abort of the matching job during a
+       pass-over stops it.
    * - Register access
      - Registers (interface)
      - ``reg_id_config``, ``reg_strobes``, ``reg_pslverr``,
@@ -969,6 +1010,7 @@ Some behaviour has no top-level test that checks it:
   ``abort_sweep_input_error``, ``abort_sweep_later_tag``,
   ``later_tag_with_rejected``, ``sop_cut_abort_next``,
   ``tag_reserve_stale_sweep``, ``tag_reserve_one_beat``,
+  ``stale_arrival_sweep``, ``stale_drop_push_sweep``,
   ``reg_status_clear_at_set``).
 - The tests that pin an abort or a push against a placement place the
   ``sop`` beat with an empty input buffer and a free channel buffer side,
@@ -1245,7 +1287,7 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in the default build
-(S=16, W=32, LLR_WIDTH=6) over the 107 tests of ``dv/tb/tests.txt``, as
+(S=16, W=32, LLR_WIDTH=6) over the 112 tests of ``dv/tb/tests.txt``, as
 ``verilator_coverage`` prints them. Files not listed are at 100 % line and
 branch coverage.
 
@@ -1258,6 +1300,9 @@ branch coverage.
    * - ``htd_iter_ctrl.sv``
      - 23/23 (100 %)
      - 41/42 (97.6 %)
+   * - ``htd_llr_place.sv``
+     - 31/31 (100 %)
+     - 65/66 (98.5 %)
    * - ``htd_siso.sv``
      - 15/16 (93.8 %)
      - 35/36 (97.2 %)
@@ -1265,14 +1310,14 @@ branch coverage.
      - 16/17 (94.1 %)
      - 13/14 (92.9 %)
    * - Total
-     - 463/465 (99.6 %)
-     - 603/606 (99.5 %)
+     - 467/469 (99.6 %)
+     - 616/620 (99.4 %)
 
 Three line points are excluded, the ``default`` arms of the state machines in
 ``htd_crc_second_pass``, ``htd_iter_ctrl`` and ``htd_output``. Every one of
-the 35 cover points was hit. The least hit were ``cp_iterations_7`` (12),
-``cp_iterations_5`` (32), ``cp_acq_flush`` (34) and
-``cp_second_pass_queued`` (41).
+the 35 cover points was hit. The least hit were ``cp_iterations_7`` (10),
+``cp_iterations_5`` (29), ``cp_acq_flush`` (35) and
+``cp_second_pass_queued`` (40).
 
 Each uncovered point is a path that the current timing never takes, or an arm
 that the tool does not count.
@@ -1288,6 +1333,10 @@ that the tool does not count.
        pending
      - Not reached in any test. The CRC result never came later than the
        half-done pulse.
+   * - ``htd_llr_place.sv`` 271
+     - One arm of the test of ``fifo_place_last``, the line itself 108 times
+     - Not reached in any test, and not traced to a case of the
+       specification
    * - ``htd_siso.sv`` 75 to 78, ``htd_siso_llr.sv`` 79 to 82
      - Saturation arms that end in ``return``
      - Not counted by Verilator

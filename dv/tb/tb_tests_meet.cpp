@@ -503,7 +503,7 @@ namespace {
 // aborted job's own stale packet and the step reserves nothing. With a gap the tag is reserved
 // from S, and the loader drops the packet as stale even when a pushed job of the tag waits. Either
 // way the drop sets UNKNOWN_PACKET in D + 1, which also ends a reservation, so a push of the tag
-// in P is rejected only for a reservation and S < P <= D + 1. The stale packet never loads the
+// in P is rejected only for a reservation and S <= P <= D + 1. The stale packet never loads the
 // pushed job, and `behind` and the pushed job decode their own packets.
 void stale_trial(Env& env, uint64_t gap, long push_offset, int& tag, std::set<long>& from_finish,
                  std::set<long>& from_drop) {
@@ -545,7 +545,7 @@ void stale_trial(Env& env, uint64_t gap, long push_offset, int& tag, std::set<lo
   const uint64_t stale_placed = head_cycle(takes, ahead_beats, done);
   const uint64_t drop = stale_placed + 1;
   const bool reserved = stale_placed > done + 1;
-  const bool refused = reserved && push_cycle > finish && push_cycle <= drop;
+  const bool refused = reserved && push_cycle >= finish && push_cycle <= drop;
   from_finish.insert(long(push_cycle) - long(finish));
   from_drop.insert(long(push_cycle) - long(drop));
   const std::string where = "gap " + std::to_string(gap) + ", aborted job finished in S=" +
@@ -862,13 +862,13 @@ const char* const kBetweenNames[2] = {"J2 rejected", "J2 aborted"};
 
 // What becomes of J3 and of the sop beat of its packet
 enum Fate { FATE_LOADS, FATE_DROPPED, FATE_HELD, FATE_ABORTED_LOADING };
-const char* const kFateNames[4] = {"J3 loads", "sop dropped in D", "held sop dropped in D + 2",
-                                   "J3 aborted while loading"};
+const char* const kFateNames[4] = {"J3 loads", "sop dropped in D",
+                                   "held sop dropped after the abort", "J3 aborted while loading"};
 
 struct Reservation {
   uint64_t start = kNever;  // cycle in which the tag becomes reserved, 0 before the trial
   uint64_t end = kNever;    // cycle in which the reservation ends
-  bool refuses(uint64_t push) const { return start != kNever && push > start && push <= end; }
+  bool refuses(uint64_t push) const { return start != kNever && push >= start && push <= end; }
 };
 
 struct PassPlan {
@@ -896,11 +896,12 @@ std::string offset_text(const char* base, long offset) {
 // An abort of J3 reaches the loader in the cycle after its access cycle:
 //  - written before D, it is seen by the placement, which finds the packet to be J3's stale
 //    packet, so the packet is dropped, J1 keeps waiting and the later step for J3 reserves nothing
-//  - written in D or D + 1, the held beat is placed in D + 2, the cycle of the loader's step for
-//    J3, as J3's stale packet, so it is dropped at once, J3 completes in D + 3 and its tag is not
+//  - written in D or D + 1, during the skip, it stops the skip, and the held beat is dropped in
+//    the cycle after the write as J3's stale packet. J3 completes in D + 3 and its tag is not
 //    reserved
 //  - written from D + 2 on, it finds the beat placed into loading J3, which completes ABORTED two
 //    cycles after the write
+// The third beat is taken in the cycle after the sop beat leaves the head.
 // With an abort the older tag is pushed in D + 4 or two cycles after the abort, whichever is
 // later, and J3's tag two cycles after that.
 void pass_over_trial(Env& env, const PassPlan& plan, int& tag, std::set<long>& offsets) {
@@ -982,6 +983,9 @@ void pass_over_trial(Env& env, const PassPlan& plan, int& tag, std::set<long>& o
   }
   const bool passed_over = fate != FATE_DROPPED;
   const bool beat_into_matched = fate == FATE_LOADS || fate == FATE_ABORTED_LOADING;
+  uint64_t leaves = into_matched;
+  if (fate == FATE_DROPPED) leaves = placed;
+  if (fate == FATE_HELD) leaves = abort_cycle + 1;
   const uint64_t every_end = beat_into_matched ? into_matched + 1 : kNever;
   Reservation older_reservation{0, every_end};
   Reservation between_reservation;
@@ -1004,6 +1008,13 @@ void pass_over_trial(Env& env, const PassPlan& plan, int& tag, std::set<long>& o
   }
   where += ", D=" + std::to_string(placed) + ": ";
 
+  const std::vector<uint64_t>& takes = timeline.takes();
+  if (takes.size() < 3 || takes[2] != leaves + 1) {
+    env.error(where + "third beat taken in cycle " +
+              std::to_string(takes.size() < 3 ? 0 : takes[2]) + ", expected " +
+              std::to_string(leaves + 1) + " after the sop beat leaves the head in " +
+              std::to_string(leaves));
+  }
   expect_status(first, passed_over ? JOB_INPUT_ERROR : JOB_OK);
   expect_status(matched, fate == FATE_LOADS ? JOB_OK : JOB_ABORTED);
   bool any_refused = false;
@@ -1100,8 +1111,8 @@ constexpr size_t kCutKept = 20;  // beats of J1's packet ahead of J2's sop beat
 // J1 loads a K=512 packet that stops after kCutKept beats, and J2's packet follows without a gap,
 // so J2's sop beat reaches the head in H and the cut is placed there. J1 completes INPUT_ERROR in
 // H + 1, and the sop beat is placed again from H + 1, into J2 once the loader reaches it.
-//  - An abort of J2 up to H is seen before that placement, so the beat placed in H + 1, the
-//    cycle of the loader's step for J2, is J2's stale packet. It is dropped, UNKNOWN_PACKET is
+//  - An abort of J2 up to H is seen by the placement in H + 1, the cycle of the loader's step
+//    for J2, so the beat placed there is J2's stale packet. It is dropped, UNKNOWN_PACKET is
 //    set in H + 2, and J2 completes ABORTED in H + 2 without a reservation of its tag. A push of
 //    J2's tag from H + 2 to H + 4 is accepted, and it lands too late to take the dropped packet.
 //  - From H + 1 on the abort meets loading J2, which completes ABORTED two cycles after the write

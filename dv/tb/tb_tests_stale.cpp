@@ -245,7 +245,8 @@ HTD_TEST(stale_after_abort, 100000) {
 // X (K=40, tag 1) and Y (K=1024, tag 2) are queued and Y is aborted. Y's stale packet arrives
 // ahead of X's, so its sop beat placed in D is Y's own stale packet and is dropped, and X loads
 // right after it. The loader's step for Y follows X's tail beat and reserves nothing, so a push
-// of tag 2 in the first cycle in which a reservation made by that step would show is accepted.
+// of tag 2 in the cycle in which Y completes ABORTED, the first one in which a reservation made
+// by that step would show, is accepted.
 HTD_TEST(stale_ahead_of_older, 100000) {
   begin(env);
   quiet_bus(env);
@@ -277,7 +278,7 @@ HTD_TEST(stale_ahead_of_older, 100000) {
   const std::string where = "Y's sop placed in D=" + std::to_string(placed) + ": ";
   plan.send(take, {stale});
   plan.at(take - kQueueToTake, [&] { env.send_beats(own, x); });
-  plan.push(y_finish + 1, probe, "push of tag 2 after the loader's step for Y");
+  plan.push(y_finish, probe, "push of tag 2 as Y completes");
   if (!plan.run([&] { return plan.takes().size() >= count; }, placed + 800)) {
     held_input(env, where, plan, count);
   }
@@ -289,7 +290,7 @@ HTD_TEST(stale_ahead_of_older, 100000) {
   check_sticky(env, where, STATUS_UNKNOWN_PACKET);
   env.note(where + "X " + status_name(x->completion.status) + ", Y " +
            status_name(y->completion.status) + ", push of tag 2 in cycle " +
-           std::to_string(y_finish + 1) + " " + status_name(probe->completion.status));
+           std::to_string(y_finish) + " " + status_name(probe->completion.status));
 
   // tag 2 again
   env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
@@ -304,10 +305,11 @@ HTD_TEST(stale_ahead_of_older, 100000) {
 // A job is aborted in A while it is the expected job, its tag is pushed again in A + 2, the first
 // access after the abort, and the job's packet reaches the head of the input buffer in H = A + k
 // for k from -3 to 8, followed by the new job's packet. Up to k = 0 the packet loads the aborted
-// job, whose rest is dropped without UNKNOWN_PACKET. At k = 1 the abort takes effect in H and the
-// packet is the aborted job's stale packet, and from k = 2 on the tag is reserved in the loader's
-// view, so in both the packet is dropped and UNKNOWN_PACKET is set in H + 1. The new job always
-// decodes its own packet.
+// job, whose rest is dropped without UNKNOWN_PACKET. At k = 1 the packet is dropped in the
+// loader's step for the aborted job as its stale packet, so nothing is reserved and the push in
+// A + 2 is accepted. From k = 2 on the step reserves the tag and the job completes ABORTED in
+// A + 2, so that push is rejected, the packet is dropped as stale and the tag is pushed again in
+// H + 2. A dropped packet sets UNKNOWN_PACKET in H + 1. The accepted job decodes its own packet.
 HTD_TEST(stale_arrival_sweep, 300000) {
   begin(env);
   quiet_bus(env);
@@ -327,24 +329,34 @@ HTD_TEST(stale_arrival_sweep, 300000) {
     const uint64_t push_cycle = env.cycle() + 8;
     const uint64_t abort_cycle = push_cycle + 8;
     const uint64_t head = uint64_t(long(abort_cycle) + k);
+    const bool reserved = k >= 2;
+    const bool dropped = k >= 1;
     const std::string where = "sop at the head in A" + cycle_text(k) + ": ";
     plan.push(push_cycle, aborted, "first push");
     plan.write(abort_cycle, REG_ABORT, uint32_t(aborted->desc.tag), "ABORT write");
-    plan.push(abort_cycle + 2, fresh, "push in A + 2");
+    JobPtr refused;
+    if (reserved) {
+      refused = env.make_rejected(aborted->desc);
+      plan.push(abort_cycle + 2, refused, "push in A + 2");
+      plan.push(head + 2, fresh, "push in H + 2");
+    } else {
+      plan.push(abort_cycle + 2, fresh, "push in A + 2");
+    }
     plan.send(head - 1, {stale, own});
     if (!plan.run([&] { return plan.takes().size() >= count && env.cycle() >= head + 40; },
                   head + 400)) {
       held_input(env, where, plan, count);
     }
     check_takes(env, where, plan, head - 1, 0, count, 0);
-    const bool dropped = k >= 1;
     check_irq_rise(env, where, plan, dropped ? head + 2 : 0,
                    dropped ? "UNKNOWN_PACKET set in H + 1" : "the packet loads the aborted job");
     check_ready(env, where);
     settle(env);
     check_sticky(env, where, dropped ? STATUS_UNKNOWN_PACKET : 0);
-    env.note(where + "aborted job " + status_name(aborted->completion.status) + ", new job " +
-             status_name(fresh->completion.status));
+    env.note(where + "aborted job " + status_name(aborted->completion.status) +
+             (reserved ? ", push in A + 2 " + std::string(status_name(refused->completion.status))
+                       : std::string()) +
+             ", new job " + status_name(fresh->completion.status));
   }
   env.apb_write_expect(REG_IRQ_ENABLE, 0, false);
   env.set_polling(true);
@@ -357,7 +369,7 @@ HTD_TEST(stale_arrival_sweep, 300000) {
 // A job aborted as the expected job leaves its tag reserved, and its stale packet is placed in
 // D = A + 12 with no job in the engine. The drop ends the reservation in D + 1, so a push of the
 // tag in P is rejected up to D + 1 and accepted from D + 2. After a rejected push the tag is
-// pushed again two cycles later. The accepted job decodes its own packet.
+// pushed again two cycles later, but not before D + 2. The accepted job decodes its own packet.
 HTD_TEST(stale_drop_push_sweep, 200000) {
   begin(env);
   quiet_bus(env);
@@ -387,7 +399,7 @@ HTD_TEST(stale_drop_push_sweep, 200000) {
     plan.send(placed - 1, {stale, own});
     if (rejected) {
       plan.push(probe_cycle, refused, "push of the reserved tag");
-      plan.push(probe_cycle + 2, fresh, "push after the rejected one");
+      plan.push(std::max(probe_cycle + 2, placed + 2), fresh, "push after the rejected one");
     } else {
       plan.push(probe_cycle, fresh, "push after the drop");
     }
@@ -413,15 +425,17 @@ HTD_TEST(stale_drop_push_sweep, 200000) {
 // ABORT DURING A SKIP
 
 // J1, J2 and J3 wait for input and J3's packet arrives, so its sop beat is placed in D, fails J1
-// and J2 in D and D + 1 and would go into J3 in D + 2. An abort of J3 in A = D + m:
-//  - m <= -1: the loader sees it by D, so the beat is claimed as J3's stale packet in D and
-//    dropped, J1 and J2 keep waiting, and the later step for J3 reserves nothing
-//  - m = 0 or 1: the held beat is placed in D + 2, the cycle of the loader's step for J3, as J3's
-//    stale packet, so it is dropped with UNKNOWN_PACKET in D + 3 and J3's tag is not reserved
+// and J2 in their steps in D and D + 1 and would go into J3 in D + 2. An abort of J3 in A = D + m:
+//  - m <= -1: the loader sees it by D, so the beat is dropped in D as J3's stale packet, J1 and J2
+//    keep waiting, and the later step for J3 reserves nothing
+//  - m = 0 or 1: the skip stops with the step in A, so only the jobs stepped by A fail, and the
+//    held beat is dropped in A + 1 as J3's stale packet, which leaves J3's tag free
 //  - m >= 2: the beat goes into J3, which completes ABORTED as a loading job
-// A push of J3's tag in D + 4, or two cycles after a later abort, is accepted. Without a held
-// beat, every beat is taken one per cycle. With one, the first two are, and the rest follow from
-// the cycle after the placement in D + 2.
+// The drop sets UNKNOWN_PACKET in the cycle after it. J3's tag is pushed in the cycle in which J3
+// completes, two cycles after an abort from D + 1 on, and otherwise once the jobs left open have
+// had their packets.
+// The first two beats are taken one per cycle, and the rest from the cycle after the sop beat
+// leaves the head.
 HTD_TEST(stale_held_skip, 200000) {
   begin(env);
   quiet_bus(env);
@@ -443,42 +457,52 @@ HTD_TEST(stale_held_skip, 200000) {
     const LlrPacket packet = env.build_packet(*target, true);
     const size_t count = packet.size();
 
+    // outcome of the abort
     Plan plan(env);
     const uint64_t take = env.cycle() + 10;
     const uint64_t placed = take + 1;
     const uint64_t abort_cycle = uint64_t(long(placed) + m);
-    const bool claimed = m <= -1;
+    size_t failed = 2;
+    uint64_t leaves = placed + 2;
+    if (m <= -1) {
+      failed = 0;
+      leaves = placed;
+    } else if (m <= 1) {
+      failed = size_t(m) + 1;
+      leaves = abort_cycle + 1;
+    }
+    const bool loads = m >= 2;
+    const bool target_done = m >= 1;
     const std::string where = "sop placed in D=" + std::to_string(placed) + ", abort of J3 in D" +
                               cycle_text(m) + ": ";
+    for (size_t i = 0; i < failed; ++i) expect_input_error(skipped[i]);
+
+    // stream and writes
     plan.send(take, {packet});
     plan.write(abort_cycle, REG_ABORT, uint32_t(target->desc.tag), "ABORT write");
-    const uint64_t probe_cycle = std::max(placed + 4, abort_cycle + 2);
-    if (!claimed) plan.push(probe_cycle, probe, "push of J3's tag");
+    if (target_done) plan.push(abort_cycle + 2, probe, "push of J3's tag");
     if (!plan.run([&] { return plan.takes().size() >= count && env.cycle() >= placed + 24; },
                   placed + 400)) {
       held_input(env, where, plan, count);
     }
+    check_takes(env, where, plan, take, 0, 2, 0);
+    check_takes(env, where, plan, take, 2, count, leaves - placed);
+    check_irq_rise(env, where, plan, loads ? 0 : leaves + 2,
+                   loads ? "the beat loads J3" : "UNKNOWN_PACKET set after the drop");
+    check_ready(env, where);
+    const uint32_t fifo = uint32_t(failed) + (target_done ? 1 : 0);
+    const uint32_t slots = 3 - fifo + (target_done ? 1 : 0);
+    check_register(env, REG_LEVEL, (fifo << 8) | slots, where + "LEVEL");
 
-    if (claimed) {
-      check_takes(env, where, plan, take, 0, count, 0);
-      check_irq_rise(env, where, plan, placed + 2, "UNKNOWN_PACKET set in D + 1");
-      check_ready(env, where);
-      check_register(env, REG_LEVEL, 3, where + "LEVEL with J1 to J3 still open");
-      for (const JobPtr& job : skipped) env.send_packet(job);
+    // open jobs and J3's tag
+    for (size_t i = failed; i < skipped.size(); ++i) env.send_packet(skipped[i]);
+    if (!target_done) {
       settle(env);
       env.push(probe);
-      env.send_packet(probe);
-    } else {
-      for (const JobPtr& job : skipped) expect_input_error(job);
-      check_takes(env, where, plan, take, 0, 2, 0);
-      check_takes(env, where, plan, take, 2, count, 2);
-      check_irq_rise(env, where, plan, m <= 1 ? placed + 4 : 0,
-                     m <= 1 ? "UNKNOWN_PACKET set in D + 3" : "the beat loads J3");
-      check_ready(env, where);
-      env.send_packet(probe);
     }
+    env.send_packet(probe);
     settle(env);
-    check_sticky(env, where, m <= 1 ? STATUS_UNKNOWN_PACKET : 0);
+    check_sticky(env, where, loads ? 0 : STATUS_UNKNOWN_PACKET);
     env.note(where + "J1 " + status_name(skipped[0]->completion.status) + ", J2 " +
              status_name(skipped[1]->completion.status) + ", J3 " +
              status_name(target->completion.status) + ", push of J3's tag " +
