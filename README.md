@@ -81,6 +81,7 @@ test-long` on run outside CI.
 | `make mutants` | The committed table of 30 deliberate one-line test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its catching test |
 | `make test-long` | The long top-level list (200 blocks of use case 1, 50 blocks per point of use case 2, long random runs) |
 | `make perf` | Coding performance of the fixed-point model against floating-point Max-Log-MAP, `PERF_ARGS` as in `doc/verification.rst` |
+| `make perf-check` | The coding-loss requirement at K=1024 and K=6144, seeds 1 and 2, failing on a loss above 0.15 dB, a bracket with too few errors or any modulo, range or metric-bound violation |
 | `make synth` | Synthesis of the whole design for ASAP7 and timing at the slow corner before placement (`NUM_SISO=4` for the S=4 build) |
 | `make pnr BLOCK=<unit>` | Layout of one block of the S=4 build from `syn/config.mk` and `syn/constraint.sdc`, with sign-off timing at both corners |
 | `make pnr-report` | One row per laid-out block, failing on a missing report or section or a missed criterion |
@@ -113,15 +114,15 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Completion spacing, K=6144, 6 iterations, early stop off, 200 blocks back to back | at most 2900 cycles | 2772 cycles (max and mean over 197 spacings) | `make test-long` (`uc1_throughput +blocks=200`) | no |
 | SISO busy over the same window, counted by the testbench from issues and write-backs | at least 85% | at least 90.0% (491,693 of 546,083 cycles). The design's counter read 508,259 (93.1%), within the testbench's bounds of 491,693 to 524,811 | `make test-long` | no |
 | Half period, K=6144, from one half start to the next, within and across jobs | at most 232 cycles (192 plus 40 of overhead) | 231 cycles (gap of 39 cycles after the 192 issue cycles) | `make test-long`, also `make test` on 12 blocks | 12 blocks only |
-| SISO idle while a loaded job waits, K=6144 then 20 jobs of K=40, early stop on | no figure in the requirements. Asserted: every job starts within a half switch of the latest of the decision ahead, its CRC setup and the release of its hard-decision buffer | 270 cycles over 21 jobs: 19 job switches of 9 cycles, 44 for the first job's take and CRC setup, and 55 in which job 2 waits for the buffer of the K=6144 job (46 beyond its switch). With the long job ending on an interleaved half, that wait is 190 cycles (181 beyond its switch) | `make test` (`siso_idle_short_after_long`) | yes |
+| SISO idle while a loaded job waits, K=6144 then 20 jobs of K=40, early stop on | the next job starts without a bubble (use case 3). Asserted: every job starts within a half switch of the latest of the decision ahead, its CRC setup and the release of its hard-decision buffer | missed: 270 cycles over 21 jobs: 19 job switches of 9 cycles, 44 for the first job's take and CRC setup, and 55 in which job 2 waits for the buffer of the K=6144 job (46 beyond its switch). With the long job ending on an interleaved half, that wait is 190 cycles (181 beyond its switch) | `make test` (`siso_idle_short_after_long`) | yes |
 | Same over the stream of `p_change_back_to_back` | same | 874 cycles over 66 jobs: 58 job switches of 9 cycles and 8 waits of 44 for the take and CRC setup of a K=6144 job whose packet arrived after the engine went idle. No job waits for a buffer at seed 1 | `make test` (`siso_idle_p_change`) | yes |
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` | no |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` | `make test` only |
 | Full top-level list (107 tests) at the default build | pass | 107 of 107 | `make test` | yes |
 | Top-level list at the eight further builds below | pass | 107 of 107 at each of (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6), (16, 64, 5), (4, 32, 8) and (16, 32, 8) | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` | no, a subset in `make test-params` |
 | Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 453,010 to 513,131 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary | no |
-| Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default) | `make perf` | no |
-| Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB | `make perf` | no |
+| Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default), 100 errors at every bracket point | `make perf-check`, which fails above the limit | no |
+| Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB, 100 errors at every bracket point | `make perf-check` | no |
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (463/465), 99.5% branches (603/606), 35 of 35 cover points, over the 107 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
 | Deliberate one-line test bugs caught | 30, at most two waived | 27 killed, none waived, 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 670,289 cells, 71,790 flops, 191 macros, worst setup slack +195.3 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean, 3.9 GiB peak memory | `make synth` | no |
@@ -181,10 +182,13 @@ Each item has one line here and its details in `doc/implementation.rst` or
 - `llr_tready` is the input buffer's ready flop gated by the port's in-service
   flag rather than a flop of its own, because a register would delay it by a
   cycle after reset.
-- A job waits for a hard-decision buffer while the two jobs ahead still hold
-  both, 46 cycles beyond its switch after a K=6144 job (181 when that job ends
-  on an interleaved half, 771 at S=4), which use case 1 never meets
-  (`siso_idle_short_after_long`).
+- Use case 3 is missed: the next job does not always start without a bubble.
+  A job waits for a hard-decision buffer while the two jobs ahead still hold
+  both, as when a K=40 job follows an early-stopped K=40 job behind a K=6144
+  job. The wait is 46 cycles beyond its switch (181 when the long job ends on
+  an interleaved half, 771 at S=4) (`siso_idle_short_after_long`). Use case 1
+  never meets it. Removing it needs a third buffer (two more 24 x 128 RAMs) or
+  an earlier release of the buffer.
 - Hold repair pads the decoder's own inputs and `rst_n`, whose minimum delays
   are zero, and unit inputs that a block's clock reaches late (1,993 hold
   buffers in `htd_crc`).
@@ -205,13 +209,10 @@ Each item has one line here and its details in `doc/implementation.rst` or
   `ctrl_half_cfg` up to two cycles after its start pulse.
 - `bound_two_step_window` has no case file at (16, 16, 7), (16, 64, 5),
   (4, 32, 8) and (16, 32, 8), all outside CI.
-- A tag aborted while its job is queued stays reserved until its stale packet
-  is dropped or a later job's packet loads, and pushes of that tag are
-  rejected meanwhile, as the interface specifies.
-- A push of a tag in the first APB access after the abort of the expected job
-  with that tag is accepted, and the old job's stale packet can then load into
-  it. This needs a tag reused before its job has completed, which the
-  interface rules out.
+- The engine cannot tell the stale packet of a job aborted while queued from
+  a later packet with the same tag, so the upstream block must send the packet
+  of every descriptor that is not rejected, aborted jobs included. Otherwise
+  the next packet with that tag is dropped in its place.
 
 ## Release status
 
