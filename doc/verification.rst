@@ -572,6 +572,11 @@ Abort and reset
        Written later, it aborts J3 while loading. The beat takes,
        ``UNKNOWN_PACKET`` and ``LEVEL`` show each case, and J3's tag is never
        reserved.
+   * - ``stale_one_beat``
+     - A stale packet of one beat, ``sop`` and ``llr_tlast`` together, for a
+       reserved tag with no job in the engine and for a job aborted while
+       queued behind a live job. Each sets ``UNKNOWN_PACKET``, leaves no
+       reservation, and a later job with the tag decodes its own packet.
    * - ``reset_mid_traffic``
      - Reset while one job decodes, the next one's packet is partly loaded
        with beats pending, and two jobs wait behind them. The test fails
@@ -894,7 +899,7 @@ CI and are marked (long).
        ``later_tag_with_rejected``, ``sop_cut_abort_next``,
        ``stale_after_abort``, ``stale_ahead_of_older``,
        ``stale_arrival_sweep``, ``stale_drop_push_sweep``,
-       ``stale_held_skip``, every test
+       ``stale_held_skip``, ``stale_one_beat``, every test
      - Completions and output packets carry their job's tag. A tag aborted
        while queued is rejected until its stale packet is dropped or a later
        job's packet loads. With two live jobs on one tag, packets and aborts

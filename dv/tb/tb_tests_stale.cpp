@@ -514,4 +514,47 @@ HTD_TEST(stale_held_skip, 200000) {
   env.finish();
 }
 
+// ONE-BEAT STALE PACKETS
+
+// A stale packet of a single beat, sop and llr_tlast together, is dropped like a longer one: for
+// a reserved tag with no job in the engine, and for a job aborted while queued behind a live job
+// whose packet follows it. Each sets UNKNOWN_PACKET and leaves no reservation, so a later job with
+// the tag is accepted and decodes its own packet.
+HTD_TEST(stale_one_beat, 200000) {
+  begin(env);
+  LlrBeat lone;
+  lone.sop = true;
+  lone.last = true;
+
+  // reserved tag, no job in the engine
+  const JobPtr alone = small_job(env, 60);
+  expect_abort(alone, false);
+  env.push(alone);
+  env.abort(60);
+  settle(env);
+  lone.tag = 60;
+  env.send_beats({lone});
+  settle(env);
+  check_sticky(env, "one-beat stale packet of reserved tag 60: ", STATUS_UNKNOWN_PACKET);
+  env.set_polling(true);
+  env.submit(small_job(env, 60));
+  settle(env);
+
+  // aborted job behind a live one
+  const JobPtr live = small_job(env, 61);
+  const JobPtr pending = small_job(env, 62);
+  expect_abort(pending, false);
+  env.push(live);
+  env.push(pending);
+  env.abort(62);
+  lone.tag = 62;
+  env.send_beats({lone});
+  env.send_packet(live);
+  settle(env);
+  check_sticky(env, "one-beat stale packet of queued aborted tag 62: ", STATUS_UNKNOWN_PACKET);
+  env.set_polling(true);
+  env.submit(small_job(env, 62));
+  env.finish();
+}
+
 }  // namespace tb
