@@ -32,6 +32,13 @@ A test runs with ``+seed=1`` unless the list gives a seed. The list is
 ``dv/tb/tests.txt``. A test prints its first 25 errors, or as many as
 ``+max_errors`` allows.
 
+Every run, top-level or unit, starts from random initial state
+(``+verilator+rand+reset+2``) with a seed derived from the test name and its
+``+seed``, which the runner prints, and ``rst_n`` falls from high at time zero
+before the first rising clock edge. The two reset synchronizer stages start
+released, because Verilator clears a flop only on an edge of its reset, so the
+internal reset falls with ``rst_n``.
+
 Placement cycles
 ~~~~~~~~~~~~~~~~
 

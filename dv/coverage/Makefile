@@ -25,6 +25,7 @@ TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
 MODEL_SOURCES := $(wildcard $(MODEL_DIR)/*.cpp)
 COVER_CPP := $(COV_DIR)/htd_cover_write.cpp
 CONFIG := $(COV_DIR)/htd_coverage.vlt
+TB_CONFIG := $(TB_DIR)/htd_tb.vlt
 
 # Files of the build without line or branch points. The packages hold no process, the NII store
 # is a single RAM instance and the top holds only instances and assignments.
@@ -33,7 +34,7 @@ NO_POINTS := rtl/htd_pkg.sv rtl/htd_regs_pkg.sv rtl/htd_siso_pkg.sv rtl/htd_nii_
 
 DEPENDENCIES := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.f $(REPO)/rtl/checkers/*.sv) $(RTL_LIST) \
   $(MONITORS) $(BINDS) $(COVER_SV) $(TB_SOURCES) $(wildcard $(TB_DIR)/*.h) $(MODEL_SOURCES) \
-  $(MODEL_DIR)/htd_model.h $(wildcard $(MODEL_DIR)/casegen/*.h) $(COVER_CPP) $(CONFIG)
+  $(MODEL_DIR)/htd_model.h $(wildcard $(MODEL_DIR)/casegen/*.h) $(COVER_CPP) $(CONFIG) $(TB_CONFIG)
 
 # Flags of the top-level testbench plus line and user coverage. Line coverage brings the branch points.
 VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
@@ -56,8 +57,8 @@ build: $(BINARY)
 
 $(BINARY): $(DEPENDENCIES)
 	mkdir -p $(BUILD_DIR)
-	cd $(REPO) && verilator $(VERILATOR_FLAGS) $(CONFIG) -f $(RTL_LIST) -f rtl/htd_checkers.f \
-	  $(MONITORS) $(BINDS) $(COVER_SV) --Mdir $(BUILD_DIR)/obj -o $(BINARY) \
+	cd $(REPO) && verilator $(VERILATOR_FLAGS) $(CONFIG) $(TB_CONFIG) -f $(RTL_LIST) \
+	  -f rtl/htd_checkers.f $(MONITORS) $(BINDS) $(COVER_SV) --Mdir $(BUILD_DIR)/obj -o $(BINARY) \
 	  $(TB_SOURCES) $(MODEL_SOURCES) $(COVER_CPP) \
 	  > $(BUILD_DIR)/verilator.log 2>&1 || (tail -40 $(BUILD_DIR)/verilator.log; exit 1)
 

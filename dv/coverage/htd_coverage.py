@@ -9,6 +9,9 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tb"))
+from run_tests import state_of, test_arguments  # noqa: E402
+
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 COVER_FILE = "htd_cover_points.sv"
@@ -50,9 +53,7 @@ def run_one(binary, runs, timeout, name, plusargs):
     for stale in ("coverage.dat", "result.txt"):
         if os.path.exists(os.path.join(directory, stale)):
             os.remove(os.path.join(directory, stale))
-    arguments = [binary, "+test=" + name.split(":")[0]] + plusargs
-    if not any(arg.startswith("+seed=") for arg in plusargs):
-        arguments.append("+seed=1")
+    arguments = [binary, "+test=" + name.split(":")[0]] + test_arguments(name, plusargs)
 
     # Each test runs in its own directory, where the cover module writes coverage.dat.
     start = time.time()
@@ -65,11 +66,11 @@ def run_one(binary, runs, timeout, name, plusargs):
         output = "FAIL wall-clock time-out after %.0f s" % timeout
         passed = False
     with open(os.path.join(directory, "output.log"), "w") as handle:
-        handle.write(output)
+        handle.write(" ".join(arguments) + "\n" + output)
     verdict = "PASS" if passed else "FAIL"
     with open(os.path.join(directory, "result.txt"), "w") as handle:
         handle.write(verdict + "\n")
-    return name, verdict, time.time() - start, output
+    return name, verdict, time.time() - start, output, state_of(arguments)
 
 
 def run(args):
@@ -80,9 +81,9 @@ def run(args):
         futures = [pool.submit(run_one, args.binary, args.runs, args.timeout, name, plusargs)
                    for name, plusargs in tests]
         for future in concurrent.futures.as_completed(futures):
-            name, verdict, elapsed, output = future.result()
+            name, verdict, elapsed, output, state = future.result()
             label = verdict if verdict == "PASS" or name not in known else "KNOWN"
-            print("%-5s  %-28s %6.1fs" % (label, name, elapsed))
+            print("%-5s  %-28s %6.1fs  state=%s" % (label, name, elapsed, state))
             if label == "FAIL":
                 failed.append(name)
                 for line in output.strip().splitlines()[-4:]:

@@ -28,6 +28,9 @@ MODEL_SOURCES := $(wildcard $(MODEL_DIR)/*.cpp)
 TEST ?= smoke
 SEED ?= 1
 
+include $(REPO)/dv/random_state.mk
+STATE_SEED ?= $(call state_seed,$(TEST) $(SEED))
+
 VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --top-module htd_turbo_decoder \
   -CFLAGS "-std=c++17 -O1 -I$(MODEL_DIR) -I$(TB_DIR) $(DEFINES) -DHTD_TB_NETLIST" \
@@ -47,7 +50,7 @@ $(BINARY): $(NETLIST) $(GATE_DIR)/asap7_seq_2state.v $(TB_SOURCES) $(wildcard $(
 	  > $(BUILD)/verilator.log 2>&1 || (tail -40 $(BUILD)/verilator.log; exit 1)
 
 test: check-netlist $(BINARY)
-	$(BINARY) +test=$(TEST) +seed=$(SEED) | tee $(BUILD)/$(TEST)_$(SEED).log; exit $${PIPESTATUS[0]}
+	$(BINARY) +test=$(TEST) +seed=$(SEED) $(STATE_RESET) +verilator+seed+$(STATE_SEED) | tee $(BUILD)/$(TEST)_$(SEED).log; exit $${PIPESTATUS[0]}
 
 # RESET FROM X
 $(BUILD)/reset.vvp: $(NETLIST) $(GATE_DIR)/htd_gate_reset_tb.sv | check-netlist

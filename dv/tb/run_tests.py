@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 import argparse
+import hashlib
+import shlex
 import subprocess
 import sys
 import time
@@ -32,6 +34,35 @@ def read_known(path):
     return known
 
 
+# RANDOM INITIAL STATE
+# Every flop and RAM word starts from a random value. Its seed follows from the test name and the
+# testbench seed, so that a run repeats exactly, and dv/random_state.mk derives it the same way.
+STATE_RESET = "+verilator+rand+reset+2"
+
+
+def state_seed(text):
+    return int(hashlib.sha256(text.encode()).hexdigest()[:8], 16) % 2147483646 + 1
+
+
+def test_arguments(name, plusargs):
+    """Returns the plusargs of a list entry with its testbench seed and initial state added."""
+    arguments = list(plusargs)
+    seeds = [arg for arg in arguments if arg.startswith("+seed=")]
+    if not seeds:
+        seeds = ["+seed=1"]
+        arguments += seeds
+    if not any(arg.startswith("+verilator+seed+") for arg in arguments):
+        seed = seeds[0].split("=", 1)[1]
+        arguments.append("+verilator+seed+%d" % state_seed("%s %s" % (name, seed)))
+    if STATE_RESET not in arguments:
+        arguments.append(STATE_RESET)
+    return arguments
+
+
+def state_of(arguments):
+    return [arg for arg in arguments if arg.startswith("+verilator+seed+")][-1].rpartition("+")[2]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("list")
@@ -44,9 +75,8 @@ def main():
     passed = failed = unexpected = 0
     for name, plusargs in read_list(args.list):
         test = name.split(":")[0]
-        arguments = [args.binary, "+test=" + test] + plusargs
-        if not any(arg.startswith("+seed=") for arg in plusargs):
-            arguments.append("+seed=1")
+        arguments = [args.binary, "+test=" + test] + test_arguments(name, plusargs)
+        state = "state=" + state_of(arguments)
         start = time.time()
         try:
             result = subprocess.run(arguments, capture_output=True, text=True,
@@ -66,18 +96,20 @@ def main():
         if ok:
             passed += 1
             extra = "  (listed as known failure, now passes)" if name in known else ""
-            print("PASS   %-28s %6.1fs%s" % (name, elapsed, extra))
+            print("PASS   %-28s %6.1fs  %s%s" % (name, elapsed, state, extra))
         else:
             failed += 1
             if name in known and reported:
-                print("KNOWN  %-28s %6.1fs  %s  [%s]" % (name, elapsed, summary, known[name]))
+                print("KNOWN  %-28s %6.1fs  %s  %s  [%s]" % (name, elapsed, state, summary,
+                                                             known[name]))
             else:
                 unexpected += 1
-                print("FAIL   %-28s %6.1fs  %s" % (name, elapsed, summary))
+                print("FAIL   %-28s %6.1fs  %s  %s" % (name, elapsed, state, summary))
                 details = [line.strip() for line in output.splitlines()
                            if line.startswith("  ")]
                 for line in details[:6]:
                     print("       " + line)
+                print("       rerun: " + " ".join(shlex.quote(arg) for arg in arguments))
         sys.stdout.flush()
     if failed != unexpected:
         print("known failures: %d" % (failed - unexpected))

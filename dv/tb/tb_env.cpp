@@ -7,6 +7,7 @@
 #include "Vhtd_turbo_decoder.h"
 #ifndef HTD_TB_NETLIST
 #include "Vhtd_turbo_decoder__Dpi.h"
+#include "Vhtd_turbo_decoder___024root.h"
 #endif
 #include "verilated.h"
 #if VM_TRACE
@@ -151,7 +152,7 @@ Env::Env(int argc, char** argv) {
 #endif
 
   dut_->clk = 0;
-  dut_->rst_n = 0;
+  dut_->rst_n = 1;
   dut_->apb_psel = 0;
   dut_->apb_penable = 0;
   dut_->apb_pwrite = 0;
@@ -163,6 +164,16 @@ Env::Env(int argc, char** argv) {
   dut_->llr_tuser = 0;
   dut_->llr_tlast = 0;
   dut_->hard_tready = 1;
+
+  // POWER-UP
+  // Every flop and RAM word starts random, and rst_n falls from high at time zero so that the
+  // asynchronous clear acts before the first clock edge. The model clears a flop only on an edge of
+  // its reset, so the synchronizer starts released and the internal reset falls with rst_n.
+#ifndef HTD_TB_NETLIST
+  dut_->rootp->htd_turbo_decoder__DOT__u_reset_sync__DOT__sync_q = 0x3;
+#endif
+  dut_->eval();
+  dut_->rst_n = 0;
   dut_->eval();
   reset_low_ = true;
   reset_release_edges_ = 0;

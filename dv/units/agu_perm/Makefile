@@ -16,6 +16,9 @@ TB := htd_agu_perm_tb.sv
 MAIN := tb_agu_perm.cpp
 
 VERILATOR ?= verilator
+
+include $(ROOT)/dv/random_state.mk
+
 # Package constants unused by these units would otherwise warn.
 VFLAGS := --cc --exe --build -j 2 -Wall -Wno-UNUSEDPARAM --assert --x-assign unique --x-initial unique \
           --top-module htd_agu_perm_tb -o tb
@@ -25,14 +28,18 @@ VFLAGS := --cc --exe --build -j 2 -Wall -Wno-UNUSEDPARAM --assert --x-assign uni
 build: $(foreach lanes,$(LANE_COUNTS),$(BUILD)/s$(lanes)/tb)
 
 test: build
-	@passed=0; failed=0; \
+	@passed=0; failed=0; $(STATE_SEED_SH); \
 	for lanes in $(LANE_COUNTS); do \
 	  log=$(BUILD)/s$$lanes/run.log; \
-	  $(BUILD)/s$$lanes/tb > $$log 2>&1; status=$$?; \
+	  state=$$(state_seed "agu_perm s$$lanes"); \
+	  $(BUILD)/s$$lanes/tb $(STATE_RESET) +verilator+seed+$$state > $$log 2>&1; status=$$?; \
 	  grep -v ' passed, ' $$log; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
-	  if [ -z "$$summary" ]; then failed=$$((failed + 1)); continue; fi; \
-	  echo "S=$$lanes: $$summary"; \
+	  if [ -z "$$summary" ]; then \
+	    echo "S=$$lanes: no result, exit status $$status (state=$$state)"; \
+	    failed=$$((failed + 1)); continue; \
+	  fi; \
+	  echo "S=$$lanes: $$summary (state=$$state)"; \
 	  passed=$$((passed + $$(echo "$$summary" | cut -d' ' -f1))); \
 	  run_failed=$$(echo "$$summary" | cut -d' ' -f3); \
 	  if [ $$status -ne 0 ] && [ $$run_failed -eq 0 ]; then run_failed=1; fi; \

@@ -188,8 +188,12 @@ class Bench {
 
   int assertion_errors() const { return context_->errorCount(); }
 
+  // Called once, so rst_n falls at time zero.
   void reset() {
     clear_inputs();
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->eval();
     top_->rst_n = 0;
     for (int i = 0; i < 4; ++i) tick();
     top_->rst_n = 1;

@@ -4,6 +4,8 @@ CONFIGS ?= s16_w16 s16_w32 s16_w64 s4_w16 s4_w32 s4_w64
 JOBS ?= 40
 VFLAGS ?=
 
+include $(ROOT)/dv/random_state.mk
+
 RTL := \
   $(ROOT)/rtl/htd_pkg.sv \
   $(ROOT)/rtl/htd_crc_mul_x.sv \
@@ -25,16 +27,17 @@ BINS := $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vhtd_crc_tb)
 .PHONY: test build lint clean
 
 test: $(BINS)
-	@pass=0; fail=0; \
+	@pass=0; fail=0; $(STATE_SEED_SH); \
 	for c in $(CONFIGS); do \
 	  log=$(BUILD)/$$c/run.log; \
-	  $(BUILD)/$$c/Vhtd_crc_tb +jobs=$(JOBS) > $$log 2>&1; rc=$$?; \
+	  state=$$(state_seed "crc $$c"); \
+	  $(BUILD)/$$c/Vhtd_crc_tb +jobs=$(JOBS) $(STATE_RESET) +verilator+seed+$$state > $$log 2>&1; rc=$$?; \
 	  line=$$(tail -n 1 $$log); \
 	  p=$$(echo "$$line" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
 	  f=$$(echo "$$line" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
 	  if [ -z "$$p" ] || [ $$rc -ne 0 ]; then grep -m 20 -E 'FAIL|Error|Assertion' $$log; fi; \
 	  if [ -z "$$p" ]; then p=0; f=1; elif [ $$rc -ne 0 ] && [ "$$f" = "0" ]; then f=1; fi; \
-	  echo "$$c: $$p passed, $$f failed"; \
+	  echo "$$c: $$p passed, $$f failed (state=$$state)"; \
 	  pass=$$((pass + p)); fail=$$((fail + f)); \
 	done; \
 	echo "$$pass passed, $$fail failed"; \

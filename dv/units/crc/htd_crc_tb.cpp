@@ -108,15 +108,21 @@ struct JobSpec {
 
 class Bench {
  public:
-  explicit Bench(uint64_t seed) : rng_(seed), top_(new Vhtd_crc_tb{&ctx_}) {
+  Bench(uint64_t seed, int argc, char** argv) : rng_(seed) {
+    ctx_.commandArgs(argc, argv);
+    top_.reset(new Vhtd_crc_tb{&ctx_});
     for (auto& b : bufs_) {
       b.even.assign(kHdWords, std::vector<uint32_t>(kLanes, 0));
       b.odd.assign(kHdWords, std::vector<uint32_t>(kLanes, 0));
     }
   }
 
+  // Called once, so rst_n falls at time zero.
   void reset() {
     clear_pulses();
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->eval();
     top_->rst_n = 0;
     for (int i = 0; i < 4; ++i) cycle();
     top_->rst_n = 1;
@@ -628,7 +634,7 @@ int main(int argc, char** argv) {
   }
   std::printf("htd_crc S=%d W=%d seed %llu\n", kLanes, TB_WINDOW_LEN, static_cast<unsigned long long>(seed));
 
-  Bench bench(seed);
+  Bench bench(seed, argc, argv);
   bench.reset();
   bench.directed();
   bench.back_to_back();

@@ -19,6 +19,8 @@ SISO_COUNTS ?= 16 8 4
 SEED ?= 1
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -j 2 --top-module tb_ext_output
 
+include $(ROOT)/dv/random_state.mk
+
 .PHONY: test build lint clean
 
 build: $(foreach count,$(SISO_COUNTS),$(BUILD)/s$(count)/obj/Vtb_ext_output)
@@ -31,10 +33,12 @@ $(BUILD)/s%/obj/Vtb_ext_output: $(RTL_SRCS) $(CHECKER_SRCS) $(TB_SRCS) Makefile
 
 # Runs every SISO count, then totals the results.
 test: build
-	@pass=0; fail=0; \
+	@pass=0; fail=0; $(STATE_SEED_SH); \
 	for count in $(SISO_COUNTS); do \
 	  dir=$(BUILD)/s$$count; \
-	  $$dir/obj/Vtb_ext_output +verilator+seed+$(SEED) > $$dir/run.log 2>&1; status=$$?; \
+	  state=$$(state_seed "ext_output s$$count $(SEED)"); \
+	  echo "[S=$$count] seed=$(SEED) state=$$state"; \
+	  $$dir/obj/Vtb_ext_output $(STATE_RESET) +verilator+seed+$$state > $$dir/run.log 2>&1; status=$$?; \
 	  grep -E '^(PASS|FAIL)' $$dir/run.log | sed "s/^/[S=$$count] /"; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/run.log | tail -n 1); \
 	  if [ -n "$$line" ]; then \

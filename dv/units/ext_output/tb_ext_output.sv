@@ -37,7 +37,7 @@ module tb_ext_output;
 
   // DUT PORTS
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;  // falls at time zero
   job_cfg_t ctrl_job_cfg;
   half_cfg_t ctrl_half_cfg;
   logic ctrl_half_start;

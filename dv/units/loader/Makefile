@@ -7,6 +7,9 @@ LLR_WIDTH ?= 6
 SEED ?= 1
 JOBS ?= 2
 
+include $(ROOT)/dv/random_state.mk
+STATE_SEED ?= $(call state_seed,loader s$(NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH) $(SEED))
+
 DEFINES := -DHTD_NUM_SISO=$(NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) -DHTD_LLR_WIDTH=$(LLR_WIDTH)
 OBJ := $(BUILD)/s$(NUM_SISO)_l$(LLR_WIDTH)
 
@@ -30,7 +33,7 @@ BIN := $(OBJ)/Vhtd_llr_loader_tb
 .PHONY: test build lint clean
 
 test: $(BIN)
-	$(BIN) +seed=$(SEED)
+	$(BIN) +seed=$(SEED) $(STATE_RESET) +verilator+seed+$(STATE_SEED)
 
 build: $(BIN)
 

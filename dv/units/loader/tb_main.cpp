@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vhtd_llr_loader_tb.h"
+#include "Vhtd_llr_loader_tb___024root.h"
 #include "verilated.h"
 
 namespace {
@@ -79,12 +80,19 @@ std::vector<int> LteSizes() {
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
+  Bench(uint32_t seed, int argc, char** argv) : rng_(seed) {
     context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
     context_->fatalOnError(false);
     context_->errorLimit(1000000);
     top_ = std::make_unique<Vhtd_llr_loader_tb>(context_.get());
     top_->clk = 0;
+
+    // The model clears a flop only on an edge of its reset, so the synchronizer starts released
+    // and the internal reset falls with rst_n at time zero.
+    top_->rootp->htd_llr_loader_tb__DOT__u_reset_sync__DOT__sync_q = 0x3;
+    top_->rst_n = 1;
+    top_->eval();
     top_->rst_n = 0;
     top_->eval();
     num_siso_ = top_->cfg_num_siso;
@@ -1281,7 +1289,7 @@ int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
   for (size_t i = 0; i < tests.size(); ++i) {
-    Bench bench(seed * 7919u + static_cast<uint32_t>(i));
+    Bench bench(seed * 7919u + static_cast<uint32_t>(i), argc, argv);
     bench.Reset(3);
     bench.Cycle();
     tests[i].body(bench);

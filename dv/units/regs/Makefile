@@ -9,6 +9,9 @@ LLR_WIDTH ?= 6
 DEFINES := -DHTD_NUM_SISO=$(NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) -DHTD_LLR_WIDTH=$(LLR_WIDTH)
 OBJ := $(BUILD)/obj_s$(NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH)
 
+include $(ROOT)/dv/random_state.mk
+STATE_SEED ?= $(call state_seed,regs s$(NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH))
+
 OWN_SOURCES := \
 	$(RTL)/htd_regs_pkg.sv \
 	$(RTL)/htd_job_ring.sv \
@@ -29,7 +32,7 @@ CXXFLAGS := -O1 -std=c++17 -I$(ROOT)/include -I$(MODEL) $(DEFINES)
 build: $(OBJ)/V$(TOP)
 
 test: $(OBJ)/V$(TOP)
-	$(OBJ)/V$(TOP) +verilator+rand+reset+2
+	$(OBJ)/V$(TOP) $(STATE_RESET) +verilator+seed+$(STATE_SEED)
 
 $(OBJ)/V$(TOP): $(SOURCES) $(TB) regs_model.h $(MODEL)/htd_model.h lint.vlt $(ROOT)/include/htd_regs.h Makefile
 	mkdir -p $(OBJ)

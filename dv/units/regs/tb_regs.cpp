@@ -153,10 +153,17 @@ struct EnvRates {
 
 class Bench {
  public:
-  Bench() : ctx_(new VerilatedContext), model_(model_config()) {
+  Bench(int argc, char **argv) : ctx_(new VerilatedContext), model_(model_config()) {
+    ctx_->commandArgs(argc, argv);
     ctx_->errorLimit(1000000);
     dut_.reset(new Vhtd_regs(ctx_.get()));
     idle_inputs();
+
+    // rst_n starts high, so that hold_reset gives it a falling edge at time zero
+    dut_->clk = 0;
+    dut_->rst_n = 1;
+    dut_->reset_regs_in_service = 0;
+    dut_->eval();
   }
   ~Bench() { dut_->final(); }
 
@@ -1395,7 +1402,6 @@ void test_random(Bench &b) {
 }  // namespace
 
 int main(int argc, char **argv) {
-  Verilated::commandArgs(argc, argv);
   struct Test {
     const char *name;
     void (*run)(Bench &);
@@ -1424,7 +1430,7 @@ int main(int argc, char **argv) {
   unsigned failed = 0;
   unsigned seed = 1;
   for (const Test &t : tests) {
-    Bench bench;
+    Bench bench(argc, argv);
     bench.begin(t.name, seed++);
     t.run(bench);
     if (bench.errors() == 0) {

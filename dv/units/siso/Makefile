@@ -9,6 +9,8 @@ CONFIGS ?= 16_32_6 4_16_6 8_64_8 16_32_5
 SEED ?= 1
 JOBS ?= 2
 
+include $(ROOT)/dv/random_state.mk
+
 RTL_FILES := $(addprefix $(RTL_DIR)/,htd_pkg.sv htd_siso_pkg.sv htd_ram_1r1w.sv htd_siso_acs.sv \
   htd_siso_llr.sv htd_tail_metric.sv htd_nii_store.sv htd_siso.sv htd_siso_seq.sv htd_siso_array.sv \
   checkers/htd_siso_array_checker.sv checkers/htd_siso_array_bind.sv)
@@ -49,20 +51,22 @@ $(BUILD)/%/limit/Vtb_nii_limit_top: $(LIMIT_RTL_FILES) $(LIMIT_TB_FILES) $(MODEL
 
 # Every configuration runs even after a failure; a binary that does not run counts as a failure.
 test: build
-	@passed=0; failed=0; \
+	@passed=0; failed=0; $(STATE_SEED_SH); \
 	for config in $(CONFIGS); do \
+	  state=$$(state_seed "siso $$config $(SEED)"); \
+	  state_args="$(STATE_RESET) +verilator+seed+$$state"; \
 	  log=$(BUILD)/$$config/test.log; \
-	  $(BUILD)/$$config/Vtb_siso_array_top --seed=$(SEED) > $$log 2>&1; status=$$?; \
+	  $(BUILD)/$$config/Vtb_siso_array_top --seed=$(SEED) $$state_args > $$log 2>&1; status=$$?; \
 	  grep -E "FAILED|late|expected|model|assertion|Error|flush" $$log | head -40; \
 	  summary=$$(tail -1 $$log); \
-	  echo "$$config: $$summary"; \
+	  echo "$$config: $$summary (seed=$(SEED) state=$$state)"; \
 	  p=$$(echo "$$summary" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
 	  f=$$(echo "$$summary" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
 	  if [ -z "$$p" ]; then p=0; f=1; fi; \
 	  if [ $$status -ne 0 ] && [ "$$f" = "0" ]; then f=1; fi; \
 	  passed=$$((passed + p)); failed=$$((failed + f)); \
 	  log=$(BUILD)/$$config/limit/test.log; \
-	  if $(BUILD)/$$config/limit/Vtb_nii_limit_top --seed=$(SEED) > $$log 2>&1; then \
+	  if $(BUILD)/$$config/limit/Vtb_nii_limit_top --seed=$(SEED) $$state_args > $$log 2>&1; then \
 	    passed=$$((passed + 1)); echo "$$config limit: $$(tail -2 $$log | head -1)"; \
 	  else \
 	    failed=$$((failed + 1)); tail -12 $$log; echo "$$config limit: FAILED"; \

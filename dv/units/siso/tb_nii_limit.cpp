@@ -75,6 +75,7 @@ int main(int argc, char** argv) {
   std::printf("nii limit: LLR_WIDTH=%d limit %d seed=%llu\n", LLR_WIDTH, LIMIT,
               static_cast<unsigned long long>(seed));
 
+  Verilated::commandArgs(argc, argv);
   Vtb_nii_limit_top top;
   Counts counts;
   int offset[NUM_STATES];

@@ -84,10 +84,21 @@ struct TestCase {
 
 class Bench {
  public:
-  Bench() : context_(new VerilatedContext), top_(new Vtb_siso_array_top(context_.get())) {
+  Bench(int argc, char** argv) : context_(new VerilatedContext) {
+    context_->commandArgs(argc, argv);
     context_->errorLimit(1000000);
+    top_.reset(new Vtb_siso_array_top(context_.get()));
     top_->clk = 0;
+    top_->job_start = 0;
+    top_->half_start = 0;
+    top_->flush = 0;
+    idle_inputs();
+
+    // reset falls at time zero
+    top_->rst_n = 1;
+    top_->eval();
     top_->rst_n = 0;
+    top_->eval();
     for (int index = 0; index < 4; ++index) cycle();
     top_->rst_n = 1;
     cycle();
@@ -485,7 +496,7 @@ int main(int argc, char** argv) {
   std::printf("htd_siso_array: S=%d W=%d LLR_WIDTH=%d seed=%llu\n", NUM_SISO, WINDOW_LEN, LLR_WIDTH,
               static_cast<unsigned long long>(seed));
 
-  Bench bench;
+  Bench bench(argc, argv);
   int passed = 0, failed = 0;
   for (const TestCase& test : test_list(seed)) bench.run(test, passed, failed);
   if (bench.assertion_errors() != 0) {
