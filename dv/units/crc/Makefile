@@ -1,7 +1,7 @@
 BUILD ?= ../../../build/crc
 ROOT := ../../..
 CONFIGS ?= s16_w16 s16_w32 s16_w64 s4_w16 s4_w32 s4_w64
-JOBS ?= 40
+RANDOM_JOBS ?= 40
 VFLAGS ?=
 
 include $(ROOT)/dv/random_state.mk
@@ -31,7 +31,7 @@ test: $(BINS)
 	for c in $(CONFIGS); do \
 	  log=$(BUILD)/$$c/run.log; \
 	  state=$$(state_seed "crc $$c"); \
-	  $(BUILD)/$$c/Vhtd_crc_tb +jobs=$(JOBS) $(STATE_RESET) +verilator+seed+$$state > $$log 2>&1; rc=$$?; \
+	  $(BUILD)/$$c/Vhtd_crc_tb +jobs=$(RANDOM_JOBS) $(STATE_RESET) +verilator+seed+$$state > $$log 2>&1; rc=$$?; \
 	  line=$$(tail -n 1 $$log); \
 	  p=$$(echo "$$line" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
 	  f=$$(echo "$$line" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
