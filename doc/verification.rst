@@ -1521,8 +1521,8 @@ default quantizer scale (4). It runs ``model_perf`` four times, at each K with
 
 Every run is made, and the target fails when any of them fails.
 ``PERF_THREADS`` (2 unless given) sets ``--threads`` and does not change the
-counts. The target is not part of CI. The full check took 7 min 33 s with two
-threads on a shared machine and passed with the figures below. No run counted
+counts. CI runs the target. The full check took 7 min 33 s with two threads
+on a shared machine and passed with the figures below. No run counted
 a modulo, range or bound violation.
 
 .. list-table::

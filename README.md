@@ -63,7 +63,7 @@ Verible, g++ and make. The layout and gate-level
 targets also use the OpenROAD flow scripts in `$FLOW_HOME` and Icarus Verilog.
 
 ```
-make -j "$(nproc)" lint elab test test-params test-macros formal coverage mutants JOBS=2
+make -j "$(nproc)" lint elab test test-params test-macros formal coverage mutants perf-check JOBS=2
 ```
 
 This is what CI runs (`.ci/run`). The targets of the table from `make
@@ -79,9 +79,9 @@ test-long` on run outside CI.
 | `make formal` | SymbiYosys proves bank distinctness and the QPP positions of the network at K=64, P=4 (bounded, 34 cycles, with covers of a complete interleaved half after setup and after a mid-half flush) and that the job ring loses or duplicates no job (k-induction). z3 proves the state-metric compare bound for LLR_WIDTH 5 to 8 |
 | `make coverage` | Line, branch and cover-point coverage of the RTL by the top-level list |
 | `make mutants` | The committed table of 30 deliberate one-line test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its catching test |
+| `make perf-check` | The coding-loss requirement at K=1024 and K=6144, seeds 1 and 2, failing on a loss above 0.15 dB, a bracket with too few errors or any modulo, range or metric-bound violation |
 | `make test-long` | The long top-level list (200 blocks of use case 1, 50 blocks per point of use case 2, long random runs) |
 | `make perf` | Coding performance of the fixed-point model against floating-point Max-Log-MAP, `PERF_ARGS` as in `doc/verification.rst` |
-| `make perf-check` | The coding-loss requirement at K=1024 and K=6144, seeds 1 and 2, failing on a loss above 0.15 dB, a bracket with too few errors or any modulo, range or metric-bound violation |
 | `make synth` | Synthesis of the whole design for ASAP7 and timing at the slow corner before placement (`NUM_SISO=4` for the S=4 build) |
 | `make pnr BLOCK=<unit>` | Layout of one block of the S=4 build from `syn/config.mk` and `syn/constraint.sdc`, with sign-off timing at both corners |
 | `make pnr-report` | One row per laid-out block, failing on a missing report or section or a missed criterion |
@@ -121,8 +121,8 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Full top-level list (107 tests) at the default build | pass | 107 of 107 | `make test` | yes |
 | Top-level list at the eight further builds below | pass | 107 of 107 at each of (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6), (16, 64, 5), (4, 32, 8) and (16, 32, 8) | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` | no, a subset in `make test-params` |
 | Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 453,010 to 513,131 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary | no |
-| Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default), 100 errors at every bracket point | `make perf-check`, which fails above the limit | no |
-| Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB, 100 errors at every bracket point | `make perf-check` | no |
+| Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default), 100 errors at every bracket point | `make perf-check`, which fails above the limit | yes |
+| Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB, 100 errors at every bracket point | `make perf-check` | yes |
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (463/465), 99.5% branches (603/606), 35 of 35 cover points, over the 107 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
 | Deliberate one-line test bugs caught | 30, at most two waived | 27 killed, none waived, 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 670,289 cells, 71,790 flops, 191 macros, worst setup slack +195.3 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean, 3.9 GiB peak memory | `make synth` | no |
