@@ -257,14 +257,14 @@ of the loader's unfinished one match the files of this commit
      - 0.91
      - met
    * - ``htd_regs``
-     - 19,850
-     - 2625.7
+     - 20,291
+     - 2665.5
      - all
      - 0
-     - +17.6 / +51.4
-     - +286.2 / +29.0
-     - +1054.6 / +31.8
-     - 6.34
+     - +56.1 / +45.3
+     - +305.0 / +30.6
+     - +984.9 / +40.0
+     - 6.74
      - met
    * - ``htd_llr_loader`` (8 ``fakeram7_256x256``)
      - 28,312 at synthesis
@@ -324,8 +324,8 @@ of the loader's unfinished one match the files of this commit
      - -5.6 / +52.8
      - +245.2 / +5.3
      - +889.6 / +89.6
-     - 7.06
-     - missed setup at WC in the third attempt
+     - 7.65
+     - missed setup at WC in the fourth attempt
    * - ``htd_ext_mem`` without its RAMs
      - 3,960
      - 362.2
@@ -419,8 +419,10 @@ Notes on blocks
   ``ctrl_half_cfg`` to ``alpha_init[27]``, where hold repair had put two
   buffers (89 ps) on the net that also feeds the ``alpha_bound_q``
   registers. Giving the register loads of such inputs a buffer of their own
-  kept 10.1 ps to 16.1 ps of setup slack after global routing in trial runs,
-  which were not laid out to the end.
+  kept 10.1 ps to 16.1 ps of setup slack after global routing in trial runs.
+  The fourth layout, with that port script (``syn/siso_array_ports.tcl``) laid
+  out to the end, gave exactly the figures of the third, with the same
+  -5.6 ps path at WC.
 - ``htd_siso`` met in four iterations of detailed routing, in an earlier run
   on the lane RTL of this release. The earlier lane (three
   ``fakeregfile_32x46``, no acquisition) had missed hold at BC by 8.7 ps on

@@ -118,9 +118,9 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Same over the stream of `p_change_back_to_back` | same | 874 cycles over 66 jobs: 58 job switches of 9 cycles and 8 waits of 44 for the take and CRC setup of a K=6144 job whose packet arrived after the engine went idle. No job waits for a buffer at seed 1 | `make test` (`siso_idle_p_change`) | yes |
 | Throughput at 384 MHz from the cycle count | over 800 Mbit/s | 851 Mbit/s (6144 bits per 2772 cycles) | `make test-long` | no |
 | Hard bits and every half's extrinsics against the model | bit-exact | bit-exact on every top-level test | `make test`, `make test-long` | `make test` only |
-| Full top-level list (107 tests) at the default build | pass | 107 of 107 | `make test` | yes |
-| Top-level list at the eight further builds below | pass | 107 of 107 at each of (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6), (16, 64, 5), (4, 32, 8) and (16, 32, 8) | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` | no, a subset in `make test-params` |
-| Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 453,010 to 513,131 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary | no |
+| Full top-level list (113 tests) at the default build | pass | 113 of 113 | `make test` | yes |
+| Top-level list at the eight further builds below | pass | 113 of 113 at each of (4, 16, 5), (8, 64, 8), (16, 16, 7), (4, 64, 6), (8, 32, 6), (16, 64, 5), (4, 32, 8) and (16, 32, 8) | `make test-top NUM_SISO=.. WINDOW_LEN=.. LLR_WIDTH=..` | no, a subset in `make test-params` |
+| Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 453,609 to 537,632 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary | no |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default), 100 errors at every bracket point | `make perf-check`, which fails above the limit | yes |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB, 100 errors at every bracket point | `make perf-check` | yes |
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (463/465), 99.5% branches (603/606), 35 of 35 cover points, over the 107 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
