@@ -25,25 +25,25 @@ top.
      - Macros
      - Worst setup slack (ps)
    * - S=16
-     - 670,289
-     - 71,790
+     - 662,637
+     - 71,806
      - 191
-     - +195.3
+     - +145.1
    * - S=4
-     - 281,951
-     - 33,939
+     - 281,836
+     - 33,955
      - 37
-     - +116.2
+     - +136.9
 
 Synthesis of the S=16 build peaked at 3.9 GiB of memory in Yosys and took
-23 minutes. The S=4 build took 9 minutes and 1.4 GiB.
+26 minutes. The S=4 build took 9 minutes and 1.4 GiB.
 
 The worst path of both builds is the APB read feed-through from
-``apb_pwrite`` to ``apb_prdata`` (+195.3 ps at S=16, +116.2 ps at S=4). The
-worst path inside ``htd_regs`` and its job ring has +653.5 ps at S=16 and
-+488.9 ps at S=4, and the worst in ``htd_llr_loader`` +1262.8 ps and
-+1321.4 ps, so the loader's events and the ring's inputs meet the common
-budget.
+``apb_pwrite`` to ``apb_prdata`` (+145.1 ps at S=16, +136.9 ps at S=4). The
+worst path inside ``htd_regs`` and its job ring has +645.1 ps at S=16 and
++560.0 ps at S=4, and the worst in ``htd_llr_loader`` +1092.3 ps and
++1180.0 ps, so the loader's events, its reserved-tag input and the ring's
+inputs meet the common budget.
 
 The timing step also runs OpenSTA's ``check_setup`` for unconstrained
 endpoints, unclocked registers, multiple clocks, combinational loops and

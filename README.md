@@ -125,8 +125,8 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB, 100 errors at every bracket point | `make perf-check` | yes |
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (463/465), 99.5% branches (603/606), 35 of 35 cover points, over the 107 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
 | Deliberate one-line test bugs caught | 30, at most two waived | 27 killed, none waived, 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
-| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 670,289 cells, 71,790 flops, 191 macros, worst setup slack +195.3 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean, 3.9 GiB peak memory | `make synth` | no |
-| Synthesis at S=4, same | 2604 ps | 281,951 cells, 33,939 flops, 37 macros, worst setup slack +116.2 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean. Worst path of `htd_regs` with the job ring +488.9 ps, of `htd_llr_loader` +1321.4 ps | `make synth NUM_SISO=4` | no |
+| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 662,637 cells, 71,806 flops, 191 macros, worst setup slack +145.1 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean, 3.9 GiB peak memory | `make synth` | no |
+| Synthesis at S=4, same | 2604 ps | 281,836 cells, 33,955 flops, 37 macros, worst setup slack +136.9 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean. Worst path of `htd_regs` with the job ring +560.0 ps, of `htd_llr_loader` +1180.0 ps | `make synth NUM_SISO=4` | no |
 | Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 11 of 13 blocks met, laid out into one tree with inputs equal to the files of this commit. The shared part of `htd_siso_array` missed setup at WC by 5.6 ps in its third attempt, and the layout of `htd_llr_loader` was stopped in detailed routing (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
 | Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because `htd_llr_loader` has no finished layout | `make pnr-interfaces` | no |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
@@ -153,13 +153,13 @@ routing, DRC, reset checks, peak memory and notes on each block are in
 | Block | Cells | WC setup / hold (ps) | BC setup / hold (ps) | Result |
 |---|---|---|---|---|
 | `htd_reset_sync`, two ports | 25 | +1358.7 / +17.3 | +1469.4 / +6.0 | met |
-| `htd_regs` | 19,850 | +17.6 / +51.4 | +286.2 / +29.0 | met |
+| `htd_regs` | 20,291 | +56.1 / +45.3 | +305.0 / +30.6 | met |
 | `htd_llr_loader` | 28,312 at synthesis | setup +17.8 after global routing | hold -1.3 after global routing | not finished, stopped in detailed routing with 9,048 violations after its first iteration |
 | `htd_iter_ctrl` | 2,349 | +162.5 / +14.0 | +356.9 / +6.8 | met |
 | `htd_qpp_agu` | 2,967 | +1007.7 / +9.2 | +1319.4 / +14.6 | met |
 | `htd_perm_net` | 17,204 | +854.4 / +61.3 | +1216.7 / +39.3 | met |
 | `htd_siso` | 38,812 | +55.6 / +101.4 | +822.6 / +23.4 | met |
-| `htd_siso_array` without its lanes | 22,333 | -5.6 / +52.8 | +245.2 / +5.3 | missed setup at WC, third attempt |
+| `htd_siso_array` without its lanes | 22,333 | -5.6 / +52.8 | +245.2 / +5.3 | missed setup at WC, fourth attempt |
 | `htd_ext_mem` without its RAMs | 3,960 | +28.4 / +10.2 | +284.5 / +20.9 | met |
 | `htd_ram_1r1w` 24 x 128 | 22,386 | +587.6 / +36.1 | +1106.0 / +26.6 | met |
 | `htd_ram_1r1w` 768 x 60 | 2,001 | +756.2 / +72.2 | +1121.8 / +24.0 | met |
