@@ -64,6 +64,9 @@ Note the following when reading the table:
 
 - The S=16 cells of the shared part of the SISO array are from the RTL before
   the acquisition control flops were reset, and were not taken again.
+- The S=16 cells of ``htd_llr_loader`` and ``htd_regs`` are from the RTL
+  before the stale-packet rule (the reserved-tag input of the loader and its
+  owner pick), and were not taken again.
 - The SISO array is its shared part plus S lanes, and ``htd_ext_mem`` is its
   shared part plus two extrinsic RAMs and four hard-decision buffers.
 - The cells of ``htd_ext_mem`` are from before its RAMs were cut with their
@@ -104,10 +107,10 @@ Note the following when reading the table:
      - 0
    * - ``htd_llr_loader``
      - 80,836
-     - 7,864
+     - 7,907
      - 96
-     - 28,312
-     - 2,970
+     - 29,413
+     - 3,013
      - 8
    * - ``htd_output``
      - 6,784
@@ -134,7 +137,7 @@ Note the following when reading the table:
      - 19,305
      - 2,655
      - 0
-     - 19,378
+     - 19,591
      - 2,670
      - 0
    * - ``htd_reset_sync``
