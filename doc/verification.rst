@@ -1299,7 +1299,7 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in the default build
-(S=16, W=32, LLR_WIDTH=6) over the 112 tests of ``dv/tb/tests.txt``, as
+(S=16, W=32, LLR_WIDTH=6) over the 113 tests of ``dv/tb/tests.txt``, as
 ``verilator_coverage`` prints them. Files not listed are at 100 % line and
 branch coverage.
 
@@ -1312,9 +1312,6 @@ branch coverage.
    * - ``htd_iter_ctrl.sv``
      - 23/23 (100 %)
      - 41/42 (97.6 %)
-   * - ``htd_llr_place.sv``
-     - 31/31 (100 %)
-     - 65/66 (98.5 %)
    * - ``htd_siso.sv``
      - 15/16 (93.8 %)
      - 35/36 (97.2 %)
@@ -1323,7 +1320,7 @@ branch coverage.
      - 13/14 (92.9 %)
    * - Total
      - 467/469 (99.6 %)
-     - 616/620 (99.4 %)
+     - 617/620 (99.5 %)
 
 Three line points are excluded, the ``default`` arms of the state machines in
 ``htd_crc_second_pass``, ``htd_iter_ctrl`` and ``htd_output``. Every one of
@@ -1345,10 +1342,6 @@ that the tool does not count.
        pending
      - Not reached in any test. The CRC result never came later than the
        half-done pulse.
-   * - ``htd_llr_place.sv`` 271
-     - One arm of the test of ``fifo_place_last``, the line itself 108 times
-     - Not reached in any test, and not traced to a case of the
-       specification
    * - ``htd_siso.sv`` 75 to 78, ``htd_siso_llr.sv`` 79 to 82
      - Saturation arms that end in ``return``
      - Not counted by Verilator

@@ -123,7 +123,7 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Randomized soak, 600 jobs with aborts at any cycle of a job, seeds 201 to 224 | pass | 24 of 24, 453,609 to 537,632 cycles a seed | `soak_random +jobs=600 +seed=N` on the `make test-top` binary | no |
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default), 100 errors at every bracket point | `make perf-check`, which fails above the limit | yes |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB, 100 errors at every bracket point | `make perf-check` | yes |
-| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (463/465), 99.5% branches (603/606), 35 of 35 cover points, over the 107 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
+| Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (467/469), 99.5% branches (617/620), 35 of 35 cover points, over the 113 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
 | Deliberate one-line test bugs caught | 30, at most two waived | 27 killed, none waived, 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 662,637 cells, 71,806 flops, 191 macros, worst setup slack +145.1 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean, 3.9 GiB peak memory | `make synth` | no |
 | Synthesis at S=4, same | 2604 ps | 281,836 cells, 33,955 flops, 37 macros, worst setup slack +136.9 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean. Worst path of `htd_regs` with the job ring +560.0 ps, of `htd_llr_loader` +1180.0 ps | `make synth NUM_SISO=4` | no |
