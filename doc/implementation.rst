@@ -229,12 +229,16 @@ Results
 The cells of a laid-out block are those of its final layout, with hold
 buffers and without fill and tap cells. Peak memory is the largest resident
 memory of one step of the flow, which ``make pnr-report`` reads from the flow
-logs. Every block was laid out on this RTL into one layout tree, on one to
-three cores each, several at a time with their peak memories adding up to at
-most 20 GB, and signed off with ``check_setup`` and the router's count of
-unrouted and open nets. The input records of the twelve finished layouts and
-of the loader's unfinished one match the files of this commit
-(``syn/inputs.py check --root``).
+logs. Every block was signed off with ``check_setup`` and the router's count
+of unrouted and open nets, on one to four cores each, several at a time with
+their peak memories adding up to at most 20 GB. The stale-packet rule changed
+the RTL of ``htd_regs`` and ``htd_llr_loader`` only, and these two and the
+shared part of ``htd_siso_array`` were laid out again on the files of this
+commit into one tree, whose input records match them. The other ten rows are
+from the tree of the release before, which is not kept, so their records were
+not checked against this commit. None of the files that the change touches
+(``htd_regs``, ``htd_job_ring``, ``htd_llr_loader``, ``htd_llr_place`` and the
+top) is in their hierarchies, and no file of ``syn/`` changed.
 
 .. list-table::
    :header-rows: 1
@@ -270,15 +274,15 @@ of the loader's unfinished one match the files of this commit
      - 6.74
      - met
    * - ``htd_llr_loader`` (8 ``fakeram7_256x256``)
-     - 28,312 at synthesis
-     -
-     -
-     - 9,048 after the first iteration of detailed routing
-     - +17.8 setup after global routing
-     - -1.3 hold after global routing
-     -
-     - 13.2 at the first iteration of detailed routing
-     - not finished, 16 max slew violations after global routing
+     - 41,333
+     - 26767.2
+     - all
+     - 0
+     - -11.4 / +78.6
+     - +342.3 / +32.3
+     - +899.1 / +75.4
+     - 14.12
+     - missed setup at WC and max slew (34 pins), third attempt
    * - ``htd_iter_ctrl``
      - 2,349
      - 278.3
@@ -386,25 +390,23 @@ those without a passing layout.
 Notes on blocks
 ~~~~~~~~~~~~~~~
 
-- ``htd_llr_loader`` has no finished layout. Its eight RAMs take 22,300 um^2
-  of the block's 25,800 um^2. At the default 40% the macro placer spread them
-  over a 254 um core, the clock reached registers 244 ps (BC) to 442 ps (WC)
-  after the edge, hold repair padded the ``llr_t*`` inputs until setup at WC
-  missed by 56.7 ps after global routing, and detailed routing on four
-  threads grew past 20.6 GiB in its first iteration (9,649 violations), where
-  it was stopped. The second layout of this RTL sizes the core at 65% with an
-  aspect ratio of 1.3 and places the RAMs by hand in two rows with the logic
-  between them, each turned so that its read-data pins face that logic
+- ``htd_llr_loader`` was laid out a third time, on the RTL of the
+  stale-packet rule (29,413 cells at synthesis), with the settings of its
+  second layout: a core at 65% with an aspect ratio of 1.3 and the eight RAMs
+  placed by hand in two rows with the logic between them
   (``syn/blocks/htd_llr_loader.mk``, ``syn/macros_llr_loader.tcl``,
-  ``syn/pins_llr_loader.tcl``). After global routing it met setup at WC
-  (+17.8 ps) and missed hold at BC by 1.3 ps on 3 write-data pins of the
-  RAMs, with 16 max slew violations (up to 462 ps). The clock reaches the RAM
-  clock pins of one row from a single tree buffer over a 133 fF net, with
-  850 ps of slew and 358 ps of wire delay at BC, so the next step is a clock
-  tree that buffers the RAM clock pins in each channel. Detailed routing on
-  two threads ended its first iteration with 9,048 violations at 13.2 GiB
-  after 23 minutes, and the layout was stopped in the second iteration,
-  because it could not finish before this release.
+  ``syn/pins_llr_loader.tcl``). Detailed routing on three threads converged
+  to no violation in its fourth iteration (9,484 after the first) at
+  14.1 GiB, so this is the loader's first finished layout. It met hold at both
+  corners and setup at BC, and missed setup at WC by 11.4 ps on one path from
+  ``ring_loader_cur`` to the walker's ``remain_q``, on which hold repair put
+  37 buffers, and max slew on 34 pins (405 ps against the 320 ps limit at
+  worst). The clock reaches the registers 296 ps to 388 ps after the edge at
+  WC, so the inputs with their 55.12 ps minimum delay need that padding. The
+  earlier layouts stopped in detailed routing, and the second one reached the
+  RAM clock pins of a row from a single tree buffer over a 133 fF net, so the
+  next step is still a clock tree that buffers the RAM clock pins in each
+  channel, which takes the clock latency and with it the hold padding down.
 - The shared part of ``htd_siso_array`` was laid out twice on this RTL with
   the platform's macro placement, with the lanes cut after elaboration. Both
   layouts met setup and routed every net without a DRC fault, and both missed
@@ -518,8 +520,8 @@ unlinked, an extra pin, a 500 ps clock (-507.3 ps of setup at WC) and the
 output delays removed (151 unconstrained endpoints). In it the Yosys netlist
 of the full top took 117 MB and 8 s, and OpenSTA 348 MB and 18 s.
 
-The full top has not been timed on this RTL, because ``htd_llr_loader`` has
-no finished layout (see Results above), so its peak memory is not known.
+The full top has not been timed on this RTL, because ten of its thirteen
+layouts are from a tree that is not kept, so its peak memory is not known.
 
 The check that this target replaced timed each connection between blocks
 from the port times of each layout. On the layouts of the RTL before the job

@@ -127,8 +127,8 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Deliberate one-line test bugs caught | 30, at most two waived | 27 killed, none waived, 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
 | Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 662,637 cells, 71,806 flops, 191 macros, worst setup slack +145.1 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean, 3.9 GiB peak memory | `make synth` | no |
 | Synthesis at S=4, same | 2604 ps | 281,836 cells, 33,955 flops, 37 macros, worst setup slack +136.9 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean. Worst path of `htd_regs` with the job ring +560.0 ps, of `htd_llr_loader` +1180.0 ps | `make synth NUM_SISO=4` | no |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 11 of 13 blocks met, laid out into one tree with inputs equal to the files of this commit. The shared part of `htd_siso_array` missed setup at WC by 5.6 ps in its third attempt, and the layout of `htd_llr_loader` was stopped in detailed routing (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
-| Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because `htd_llr_loader` has no finished layout | `make pnr-interfaces` | no |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 11 of 13 blocks met. The shared part of `htd_siso_array` missed setup at WC by 5.6 ps in its fourth attempt, and `htd_llr_loader` by 11.4 ps with 34 max slew violations in its third (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
+| Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because ten of the layouts are from a tree that is not kept | `make pnr-interfaces` | no |
 | One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` | no |
 
@@ -144,9 +144,11 @@ default build.
 
 The S=4 build is laid out unit by unit, with the SISO array split into one
 `htd_siso` lane and its shared part, and the RAMs of `htd_ext_mem` on their
-own. Every block was laid out into one tree, and the input record of each
-layout matches the files of this commit. A row marked "met"
-met every criterion on the constraints of `syn/constraint.sdc`. Areas,
+own. `htd_regs`, `htd_llr_loader` and the shared part of `htd_siso_array`
+were laid out on the files of this commit. The other ten rows are from the
+release before, whose layout tree is not kept, and no input file of theirs
+changed (see `doc/implementation.rst`). A row marked "met" met every
+criterion on the constraints of `syn/constraint.sdc`. Areas,
 routing, DRC, reset checks, peak memory and notes on each block are in
 `doc/implementation.rst`.
 
@@ -154,7 +156,7 @@ routing, DRC, reset checks, peak memory and notes on each block are in
 |---|---|---|---|---|
 | `htd_reset_sync`, two ports | 25 | +1358.7 / +17.3 | +1469.4 / +6.0 | met |
 | `htd_regs` | 20,291 | +56.1 / +45.3 | +305.0 / +30.6 | met |
-| `htd_llr_loader` | 28,312 at synthesis | setup +17.8 after global routing | hold -1.3 after global routing | not finished, stopped in detailed routing with 9,048 violations after its first iteration |
+| `htd_llr_loader` | 41,333 | -11.4 / +78.6 | +342.3 / +32.3 | missed setup at WC and max slew on 34 pins, third attempt |
 | `htd_iter_ctrl` | 2,349 | +162.5 / +14.0 | +356.9 / +6.8 | met |
 | `htd_qpp_agu` | 2,967 | +1007.7 / +9.2 | +1319.4 / +14.6 | met |
 | `htd_perm_net` | 17,204 | +854.4 / +61.3 | +1216.7 / +39.3 | met |
@@ -171,14 +173,14 @@ routing, DRC, reset checks, peak memory and notes on each block are in
 Each item has one line here and its details in `doc/implementation.rst` or
 `doc/verification.rst`.
 
-- Two blocks of the S=4 layout miss, each after two attempts or more on this
-  RTL. The shared part of `htd_siso_array` misses setup at WC by 5.6 ps on
-  one path into `alpha_init`, which hold repair padded. `htd_llr_loader` has
-  no finished layout (best: setup met at WC and hold -1.3 ps at BC after
-  global routing, 16 max slew violations), because the RAM clock pins hang
-  on one long clock net.
+- Two blocks of the S=4 layout miss, each after two attempts or more. The
+  shared part of `htd_siso_array` misses setup at WC by 5.6 ps on one path
+  into `alpha_init`, which hold repair padded (fourth attempt). The loader's
+  layout is routed with no DRC fault but misses setup at WC by 11.4 ps on a
+  `ring_loader_cur` path that hold repair padded, and max slew on 34 pins,
+  because its clock reaches the registers late (third attempt).
 - The assembled S=4 layout has not been timed (`make pnr-interfaces`),
-  because the loader has no finished layout.
+  because ten of the thirteen layouts are from a tree that is not kept.
 - `llr_tready` is the input buffer's ready flop gated by the port's in-service
   flag rather than a flop of its own, because a register would delay it by a
   cycle after reset.
@@ -223,8 +225,8 @@ its target at both sizes and both seeds, synthesis meets timing at both
 sizes, and both gate-level checks pass on the S=4 netlist of this RTL. The
 release is not named 1.0, because these are missing:
 
-- a layout of `htd_llr_loader` that meets every criterion (best: hold -1.3 ps
-  at BC and 16 max slew violations after global routing)
+- a layout of `htd_llr_loader` that meets every criterion (best: setup
+  -11.4 ps at WC and 34 max slew violations)
 - a layout of the shared part of `htd_siso_array` that meets setup at WC
   (best: -5.6 ps)
 - a run of `make pnr-interfaces` on the thirteen layouts
