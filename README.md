@@ -229,4 +229,6 @@ release is not named 1.0, because these are missing:
   -11.4 ps at WC and 34 max slew violations)
 - a layout of the shared part of `htd_siso_array` that meets setup at WC
   (best: -5.6 ps)
-- a run of `make pnr-interfaces` on the thirteen layouts
+- a run of `make pnr-interfaces` on thirteen layouts of one tree
+- a start without a bubble in every case of use case 3 (a job can wait 46
+  cycles beyond its switch for a hard-decision buffer)
