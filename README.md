@@ -91,7 +91,9 @@ test-long` on run outside CI.
 
 Every top-level test compares hard bits, completions and every half's
 extrinsics, observed on the write-back to the extrinsic memory, with the
-bit-exact C++ model in `dv/model`.
+bit-exact C++ model in `dv/model`. Every run, unit or top level, starts from
+random initial state (`+verilator+rand+reset+2` with a seed per test that the
+runner prints) with the assertion checkers bound in.
 
 ## Documents
 
