@@ -48,6 +48,7 @@ uint32_t config_value();                  // CONFIG of this build
 uint32_t strobe_mask(uint32_t strobe);    // bytes enabled by apb_pstrb
 std::string cycle_text(long offset);      // signed cycle offset, "+3" or "-2"
 void settle(Env& env);                    // every completion read, polling off, APB idle
+uint32_t take_sticky(Env& env);           // sticky STATUS bits, cleared after the read
 JobPtr rejected_job(Env& env, int tag);   // push that the engine rejects (K=41)
 
 // BROKEN PACKETS

@@ -104,6 +104,12 @@ uint32_t strobe_mask(uint32_t strobe) {
 
 std::string cycle_text(long offset) { return (offset < 0 ? "" : "+") + std::to_string(offset); }
 
+uint32_t take_sticky(Env& env) {
+  const uint32_t sticky = env.apb_read_expect(REG_STATUS) & 0xF;
+  if (sticky) env.apb_write_expect(REG_STATUS, sticky, false);
+  return sticky;
+}
+
 void settle(Env& env) {
   env.set_polling(true);
   env.drain();

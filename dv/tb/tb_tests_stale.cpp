@@ -1,116 +1,29 @@
 #include <algorithm>
 #include <functional>
-#include <map>
 #include <string>
 #include <vector>
 
 #include "Vhtd_turbo_decoder.h"
 #include "tb_tests.h"
+#include "tb_timeline.h"
 
 namespace tb {
 namespace {
 
-constexpr uint64_t kPostToAccess = 3;  // posted APB access to its access cycle on an idle bus
-constexpr uint64_t kQueueToTake = 2;   // queued beat to its take on an empty input buffer
-
-// PLANNED CYCLES
-
-// Runs steps planned for chosen cycles from the per-cycle hook, and records the take cycle of
-// every input beat and the first cycle with irq high. An access that lands in another cycle ends
-// the test, because every expectation is counted from it.
-class Plan {
- public:
-  explicit Plan(Env& env) : env_(env), first_beat_(env.beats_accepted()) {
-    if (env_.irq()) throw TestFailure("irq high at the start of a plan");
-    env_.set_hook([this] { tick(); });
-  }
-  ~Plan() { env_.set_hook(nullptr); }
-  Plan(const Plan&) = delete;
-  Plan& operator=(const Plan&) = delete;
-
-  void at(uint64_t cycle, std::function<void()> step) {
-    if (cycle <= env_.cycle()) {
-      throw TestFailure("step planned for cycle " + std::to_string(cycle) + " in cycle " +
-                        std::to_string(env_.cycle()));
-    }
-    steps_.emplace(cycle, std::move(step));
-  }
-
-  // The first beat is taken in `take`
-  void send(uint64_t take, const std::vector<LlrPacket>& packets) {
-    at(take - kQueueToTake, [this, packets] {
-      for (const LlrPacket& packet : packets) env_.send_beats(packet);
-    });
-  }
-
-  void write(uint64_t access, uint32_t address, uint32_t data, const std::string& what) {
-    ++open_;
-    at(access - kPostToAccess, [this, access, address, data, what] {
-      env_.apb_post(true, address, data, 0xF,
-                    [this, access, what](const Env::ApbResult& r) { landed(access, r, what); });
-    });
-  }
-
-  void push(uint64_t access, const JobPtr& job, const std::string& what) {
-    ++open_;
-    at(access - kPostToAccess, [this, access, job, what] {
-      env_.post_push(job, [this, access, what](const Env::ApbResult& r) { landed(access, r, what); });
-    });
-  }
-
-  // False when `done` does not hold by cycle `limit`
-  bool run(const std::function<bool()>& done, uint64_t limit) {
-    while (!(steps_.empty() && open_ == 0 && done())) {
-      if (env_.cycle() >= limit) return false;
-      env_.step();
-    }
-    return true;
-  }
-
-  const std::vector<uint64_t>& takes() const { return takes_; }
-  uint64_t irq_rise() const { return irq_rise_; }
-
- private:
-  void tick() {
-    while (env_.beats_accepted() - first_beat_ > takes_.size()) takes_.push_back(env_.cycle());
-    if (irq_rise_ == 0 && env_.irq()) irq_rise_ = env_.cycle();
-    while (!steps_.empty() && steps_.begin()->first <= env_.cycle()) {
-      auto step = std::move(steps_.begin()->second);
-      steps_.erase(steps_.begin());
-      step();
-    }
-  }
-
-  void landed(uint64_t access, const Env::ApbResult& result, const std::string& what) {
-    --open_;
-    if (result.error) env_.error(what + " returned pslverr");
-    if (result.cycle != access) {
-      throw TestFailure(what + " landed in cycle " + std::to_string(result.cycle) +
-                        " instead of " + std::to_string(access));
-    }
-  }
-
-  Env& env_;
-  uint64_t first_beat_;
-  std::multimap<uint64_t, std::function<void()>> steps_;
-  int open_ = 0;
-  std::vector<uint64_t> takes_;
-  uint64_t irq_rise_ = 0;
-};
-
 // SMALL STEPS
+
+// The first beat of `packets` is taken in `take`
+void send_packets(Env& env, Timeline& plan, uint64_t take, const std::vector<LlrPacket>& packets) {
+  plan.send_at(take, [&env, packets] {
+    for (const LlrPacket& packet : packets) env.send_beats(packet);
+  });
+}
 
 void quiet_bus(Env& env) {
   env.set_poll_mode(Env::PollMode::Level);
   env.set_polling(false);
   env.set_input_gaps(0.0);
   env.set_output_ready(1.0);
-}
-
-uint32_t take_sticky(Env& env) {
-  const uint32_t sticky = env.apb_read_expect(REG_STATUS) & 0xF;
-  if (sticky) env.apb_write_expect(REG_STATUS, sticky, false);
-  return sticky;
 }
 
 void check_sticky(Env& env, const std::string& where, uint32_t expected) {
@@ -125,7 +38,7 @@ void check_register(Env& env, uint32_t address, uint32_t expected, const std::st
   if (seen != expected) env.error(what + " reads " + hex(seen) + ", expected " + hex(expected));
 }
 
-void check_irq_rise(Env& env, const std::string& where, const Plan& plan, uint64_t expected,
+void check_irq_rise(Env& env, const std::string& where, const Timeline& plan, uint64_t expected,
                     const char* cause) {
   if (plan.irq_rise() == expected) return;
   const std::string seen =
@@ -136,7 +49,7 @@ void check_irq_rise(Env& env, const std::string& where, const Plan& plan, uint64
 }
 
 // Every beat from `first` on is taken in `take` plus its index plus `delay`
-void check_takes(Env& env, const std::string& where, const Plan& plan, uint64_t take, size_t first,
+void check_takes(Env& env, const std::string& where, const Timeline& plan, uint64_t take, size_t first,
                  size_t count, uint64_t delay) {
   const std::vector<uint64_t>& takes = plan.takes();
   for (size_t beat = first; beat < count && beat < takes.size(); ++beat) {
@@ -156,7 +69,7 @@ void check_ready(Env& env, const std::string& where) {
   }
 }
 
-[[noreturn]] void held_input(Env& env, const std::string& where, const Plan& plan, size_t count) {
+[[noreturn]] void held_input(Env& env, const std::string& where, const Timeline& plan, size_t count) {
   throw TestFailure(where + "input held: " + std::to_string(plan.takes().size()) + " of " +
                     std::to_string(count) + " beats taken by cycle " + std::to_string(env.cycle()) +
                     ", llr_tready " + (env.dut()->llr_tready ? "high" : "low"));
@@ -198,12 +111,12 @@ HTD_TEST(stale_after_abort, 100000) {
 
   // push and abort
   {
-    Plan plan(env);
+    Timeline plan(env);
     const uint64_t push_cycle = env.cycle() + 8;
     const uint64_t abort_cycle = push_cycle + 6;
-    plan.push(push_cycle, aborted, "push of tag 42");
-    plan.write(abort_cycle, REG_ABORT, 42, "ABORT write");
-    if (!plan.run([&] { return env.cycle() >= abort_cycle + 12; }, abort_cycle + 100)) {
+    plan.push_at(push_cycle, aborted, "push of tag 42");
+    plan.write_at(abort_cycle, REG_ABORT, 42, "ABORT write");
+    if (!plan.run_within([&] { return env.cycle() >= abort_cycle + 12; }, abort_cycle + 100)) {
       throw TestFailure("push and abort of tag 42 not done by cycle " + std::to_string(env.cycle()));
     }
     check_irq_rise(env, "", plan, abort_cycle + 4, "ABORTED in A + 2, entry in A + 3");
@@ -217,15 +130,15 @@ HTD_TEST(stale_after_abort, 100000) {
   const LlrPacket stale = env.build_packet(*aborted, true);
   const LlrPacket own = env.build_packet(*fresh, true);
   const size_t count = stale.size() + own.size();
-  Plan plan(env);
+  Timeline plan(env);
   const uint64_t take = env.cycle() + 10;
   const uint64_t placed = take + 1;
   const std::string where = "stale sop placed in D=" + std::to_string(placed) + ": ";
-  plan.send(take, {stale});
-  plan.push(placed + 1, refused, "push of tag 42 in D + 1");
-  plan.push(placed + 3, fresh, "push of tag 42 in D + 3");
+  send_packets(env, plan, take, {stale});
+  plan.push_at(placed + 1, refused, "push of tag 42 in D + 1");
+  plan.push_at(placed + 3, fresh, "push of tag 42 in D + 3");
   plan.at(placed + 4, [&] { env.send_beats(own, fresh); });
-  if (!plan.run([&] { return plan.takes().size() >= count; }, placed + 800)) {
+  if (!plan.run_within([&] { return plan.takes().size() >= count; }, placed + 800)) {
     held_input(env, where, plan, count);
   }
   check_takes(env, where, plan, take, 0, count, 0);
@@ -270,16 +183,16 @@ HTD_TEST(stale_ahead_of_older, 100000) {
   const LlrPacket stale = env.build_packet(*y, true);
   const LlrPacket own = env.build_packet(*x, true);
   const size_t count = stale.size() + own.size();
-  Plan plan(env);
+  Timeline plan(env);
   const uint64_t take = env.cycle() + 10;
   const uint64_t placed = take + 1;
   const uint64_t x_tail = placed + count - 1;
   const uint64_t y_finish = x_tail + 2;
   const std::string where = "Y's sop placed in D=" + std::to_string(placed) + ": ";
-  plan.send(take, {stale});
-  plan.at(take - kQueueToTake, [&] { env.send_beats(own, x); });
-  plan.push(y_finish, probe, "push of tag 2 as Y completes");
-  if (!plan.run([&] { return plan.takes().size() >= count; }, placed + 800)) {
+  send_packets(env, plan, take, {stale});
+  plan.at(take - kSendLatency, [&] { env.send_beats(own, x); });
+  plan.push_at(y_finish, probe, "push of tag 2 as Y completes");
+  if (!plan.run_within([&] { return plan.takes().size() >= count; }, placed + 800)) {
     held_input(env, where, plan, count);
   }
   check_takes(env, where, plan, take, 0, count, 0);
@@ -325,25 +238,25 @@ HTD_TEST(stale_arrival_sweep, 300000) {
     const LlrPacket own = env.build_packet(*fresh, true);
     const size_t count = stale.size() + own.size();
 
-    Plan plan(env);
+    Timeline plan(env);
     const uint64_t push_cycle = env.cycle() + 8;
     const uint64_t abort_cycle = push_cycle + 8;
     const uint64_t head = uint64_t(long(abort_cycle) + k);
     const bool reserved = k >= 2;
     const bool dropped = k >= 1;
     const std::string where = "sop at the head in A" + cycle_text(k) + ": ";
-    plan.push(push_cycle, aborted, "first push");
-    plan.write(abort_cycle, REG_ABORT, uint32_t(aborted->desc.tag), "ABORT write");
+    plan.push_at(push_cycle, aborted, "first push");
+    plan.write_at(abort_cycle, REG_ABORT, uint32_t(aborted->desc.tag), "ABORT write");
     JobPtr refused;
     if (reserved) {
       refused = env.make_rejected(aborted->desc);
-      plan.push(abort_cycle + 2, refused, "push in A + 2");
-      plan.push(head + 2, fresh, "push in H + 2");
+      plan.push_at(abort_cycle + 2, refused, "push in A + 2");
+      plan.push_at(head + 2, fresh, "push in H + 2");
     } else {
-      plan.push(abort_cycle + 2, fresh, "push in A + 2");
+      plan.push_at(abort_cycle + 2, fresh, "push in A + 2");
     }
-    plan.send(head - 1, {stale, own});
-    if (!plan.run([&] { return plan.takes().size() >= count && env.cycle() >= head + 40; },
+    send_packets(env, plan, head - 1, {stale, own});
+    if (!plan.run_within([&] { return plan.takes().size() >= count && env.cycle() >= head + 40; },
                   head + 400)) {
       held_input(env, where, plan, count);
     }
@@ -386,7 +299,7 @@ HTD_TEST(stale_drop_push_sweep, 200000) {
     const LlrPacket own = env.build_packet(*fresh, true);
     const size_t count = stale.size() + own.size();
 
-    Plan plan(env);
+    Timeline plan(env);
     const uint64_t push_cycle = env.cycle() + 8;
     const uint64_t abort_cycle = push_cycle + 6;
     const uint64_t placed = abort_cycle + 12;
@@ -394,16 +307,16 @@ HTD_TEST(stale_drop_push_sweep, 200000) {
     const bool rejected = probe_cycle <= placed + 1;
     const std::string where = "stale sop placed in D=" + std::to_string(placed) + ", push in D" +
                               cycle_text(offset) + ": ";
-    plan.push(push_cycle, aborted, "first push");
-    plan.write(abort_cycle, REG_ABORT, uint32_t(aborted->desc.tag), "ABORT write");
-    plan.send(placed - 1, {stale, own});
+    plan.push_at(push_cycle, aborted, "first push");
+    plan.write_at(abort_cycle, REG_ABORT, uint32_t(aborted->desc.tag), "ABORT write");
+    send_packets(env, plan, placed - 1, {stale, own});
     if (rejected) {
-      plan.push(probe_cycle, refused, "push of the reserved tag");
-      plan.push(std::max(probe_cycle + 2, placed + 2), fresh, "push after the rejected one");
+      plan.push_at(probe_cycle, refused, "push of the reserved tag");
+      plan.push_at(std::max(probe_cycle + 2, placed + 2), fresh, "push after the rejected one");
     } else {
-      plan.push(probe_cycle, fresh, "push after the drop");
+      plan.push_at(probe_cycle, fresh, "push after the drop");
     }
-    if (!plan.run([&] { return plan.takes().size() >= count && env.cycle() >= placed + 40; },
+    if (!plan.run_within([&] { return plan.takes().size() >= count && env.cycle() >= placed + 40; },
                   placed + 400)) {
       held_input(env, where, plan, count);
     }
@@ -458,7 +371,7 @@ HTD_TEST(stale_held_skip, 200000) {
     const size_t count = packet.size();
 
     // outcome of the abort
-    Plan plan(env);
+    Timeline plan(env);
     const uint64_t take = env.cycle() + 10;
     const uint64_t placed = take + 1;
     const uint64_t abort_cycle = uint64_t(long(placed) + m);
@@ -478,10 +391,10 @@ HTD_TEST(stale_held_skip, 200000) {
     for (size_t i = 0; i < failed; ++i) expect_input_error(skipped[i]);
 
     // stream and writes
-    plan.send(take, {packet});
-    plan.write(abort_cycle, REG_ABORT, uint32_t(target->desc.tag), "ABORT write");
-    if (target_done) plan.push(abort_cycle + 2, probe, "push of J3's tag");
-    if (!plan.run([&] { return plan.takes().size() >= count && env.cycle() >= placed + 24; },
+    send_packets(env, plan, take, {packet});
+    plan.write_at(abort_cycle, REG_ABORT, uint32_t(target->desc.tag), "ABORT write");
+    if (target_done) plan.push_at(abort_cycle + 2, probe, "push of J3's tag");
+    if (!plan.run_within([&] { return plan.takes().size() >= count && env.cycle() >= placed + 24; },
                   placed + 400)) {
       held_input(env, where, plan, count);
     }
