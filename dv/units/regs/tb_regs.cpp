@@ -1029,12 +1029,25 @@ void reserve(Bench &b, unsigned tag) {
   b.drain();
 }
 
-// The loader drops a sop beat whose tag matches no waiting job, which ends that tag's
-// reservation.
+// The loader drops the stale packet of a reserved tag, which ends that tag's reservation.
 void drop_unknown_next(Bench &b, unsigned tag) {
   b.next().free_valid = true;
   b.next().free_tag = tag;
   b.next().unknown_packet = true;
+}
+
+// Writes DESC_PUSH and sets the side inputs of its access cycle.
+void push_in_access(Bench &b, unsigned tag, const std::function<void()> &in_access) {
+  ApbIn apb;
+  apb.psel = true;
+  apb.pwrite = true;
+  apb.paddr = OFF_DESC_PUSH;
+  apb.pwdata = tag;
+  apb.pstrb = 0xF;
+  b.cycle(apb);
+  apb.penable = true;
+  in_access();
+  b.cycle(apb);
 }
 
 void test_reserved_tags(Bench &b) {
@@ -1063,16 +1076,7 @@ void test_reserved_tags(Bench &b) {
   b.idle(1);
   const int slot = push_aborted(b, 0x77);
   b.expect(slot >= 0, "job with a free tag accepted");
-  ApbIn apb;
-  apb.psel = true;
-  apb.pwrite = true;
-  apb.paddr = OFF_DESC_PUSH;
-  apb.pwdata = 0x77;
-  apb.pstrb = 0xF;
-  b.cycle(apb);
-  apb.penable = true;
-  b.loader_finish_next(unsigned(slot), ST_ABORTED, true);
-  b.cycle(apb);
+  push_in_access(b, 0x77, [&] { b.loader_finish_next(unsigned(slot), ST_ABORTED, true); });
   b.push_tag(0x77);
   expect_rejections(b, {false, true, true});
 
@@ -1146,16 +1150,7 @@ void test_reserved_tags_apart(Bench &b) {
   expect_rejections(b, {true});
 
   // A push in the cycle of the free still sees the tag reserved
-  ApbIn apb;
-  apb.psel = true;
-  apb.pwrite = true;
-  apb.paddr = OFF_DESC_PUSH;
-  apb.pwdata = second;
-  apb.pstrb = 0xF;
-  b.cycle(apb);
-  apb.penable = true;
-  drop_unknown_next(b, second);
-  b.cycle(apb);
+  push_in_access(b, second, [&] { drop_unknown_next(b, second); });
   b.push_tag(second);
   expect_rejections(b, {true, false});
 
@@ -1233,20 +1228,6 @@ void test_abort_meets_input_error(Bench &b) {
     b.expect_eq(got[0].status, ST_INPUT_ERROR, "input error wins");
     b.expect_eq(got[2].status, ST_ABORTED, "tag not reserved by an input error");
   }
-}
-
-// Writes DESC_PUSH and sets the side inputs of its access cycle.
-void push_in_access(Bench &b, unsigned tag, const std::function<void()> &in_access) {
-  ApbIn apb;
-  apb.psel = true;
-  apb.pwrite = true;
-  apb.paddr = OFF_DESC_PUSH;
-  apb.pwdata = tag;
-  apb.pstrb = 0xF;
-  b.cycle(apb);
-  apb.penable = true;
-  in_access();
-  b.cycle(apb);
 }
 
 // A loader event that reserves a tag and a push of that tag in one cycle. The
