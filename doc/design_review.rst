@@ -702,3 +702,58 @@ cases found sound.
      - None found
      - None needed
      - ``soak_random``, ``sop_cut_abort_next``, unit tests
+
+Lane start select from flops
+----------------------------
+
+The lanes of the SISO array load their forward start metrics (``alpha_init``)
+from the array's lane boundary flops, selected by the code and
+``first_of_code`` of ``ctrl_half_cfg``. Where the lanes are laid out as blocks
+of their own, that select made a path from an input port of the array's shared
+part to an output port, with 520 ps of the period, and its layout missed
+setup on it. The select now comes from two flops loaded from ``ctrl_half_cfg``
+in every cycle, so it follows a half start one cycle late. Before the RTL, the
+plan was worked cycle by cycle against the requirements, the microarchitecture
+and the interface. No case failed. The first ``alpha_load`` of a half comes
+at least four cycles after its ``ctrl_half_start``, because the first read is
+issued from a register and arrives through the three-cycle read path, so the
+one late cycle is never seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Case
+     - Severity
+     - Fix
+     - Test or run
+   * - Half switch within a job, and a job switch with a change of P (K=40
+       at P=1, then K=6144 at P=16), where a load in the start cycle would
+       start lanes 1 to 15 from an older job's metrics.
+     - None found
+     - None needed
+     - Checker assertion ``a_alpha_init_select``, ``uc1_throughput``,
+       ``mixed_random``
+   * - Early stop after half 0 or after an odd half, then the next job.
+     - None found
+     - None needed
+     - ``a_alpha_init_select``, ``stop_crc``, ``stop_agree``
+   * - Shortest halves (K=64 at P=2 and W=16) and K=40 at P=1, where lane 0
+       takes the constant start and the other lanes are idle.
+     - None found
+     - None needed
+     - ``a_alpha_init_select``, ``corner_k40_p1``
+   * - An abort or ``ctrl_dp_flush`` in mid-half, or in the cycle after a job
+       start, and reset in mid-operation. The flush clears every valid step,
+       the flops reload in every cycle, and ``first_of_code`` masks the
+       boundary flops in halves 0 and 1.
+     - None found
+     - None needed
+     - ``a_alpha_init_select``, ``soak_random``, ``reset_mid_traffic``
+   * - The write of the boundary flops still uses the code of its own cycle.
+       It happens at the end of a half's forward pass, before that half's last
+       write-back and so before the next half start, and the half two later
+       reads with the same code.
+     - None found
+     - None needed
+     - Bit-exact extrinsics of every half in every top-level test

@@ -30,112 +30,101 @@ module htd_llr_walker
   // The beat position is kept as the lane holding LLR 0 of the beat, the LLRs
   // left in that lane from LLR 0 on (remain) and the lane start modulo 32
   // (rot). Every row of a lane starts at LLR rot of some beat.
-  logic [PLANE_WIDTH-1:0] plane_q;
-  lane_t lane_q;
-  blk_len_t remain_q;
-  logic [ROT_WIDTH-1:0] rot_q;
-  logic [CH_ADDR_WIDTH-1:0] row_q;  // row of the lane to complete next
-  logic open_q;  // a row of the lane started in the previous beat
-  logic [CH_ADDR_WIDTH-1:0] base_q;  // first row of the plane
+  typedef struct packed {
+    logic [PLANE_WIDTH-1:0]   plane;
+    lane_t                    lane;
+    blk_len_t                 remain;
+    logic [ROT_WIDTH-1:0]     rot;
+    logic [CH_ADDR_WIDTH-1:0] row;     // row of the lane to complete next
+    logic                     open;    // a row of the lane started in the previous beat
+    logic [CH_ADDR_WIDTH-1:0] base;    // first row of the plane
+  } walk_pos_t;
+
+  walk_pos_t pos_q;
   blk_len_t seg_len_q;
   lane_t last_lane_q;
 
-  logic [PLANE_WIDTH-1:0] plane_cur;
-  lane_t lane_cur;
-  blk_len_t remain_cur;
-  logic [ROT_WIDTH-1:0] rot_cur;
-  logic [CH_ADDR_WIDTH-1:0] row_cur;
-  logic open_cur;
-  logic [CH_ADDR_WIDTH-1:0] base_cur;
+  walk_pos_t pos_cur;
   blk_len_t seg_len_cur;
   lane_t last_lane_cur;
-
-  logic new_row;
-  logic new_row_close;
-  logic lane_end;
-  logic plane_end;
-
-  // CURRENT POSITION
-  always_comb begin
-    if (place_walk_start) begin
-      plane_cur = '0;
-      lane_cur = '0;
-      remain_cur = place_walk_seg_len;
-      rot_cur = '0;
-      row_cur = '0;
-      open_cur = 1'b0;
-      base_cur = '0;
-      seg_len_cur = place_walk_seg_len;
-      last_lane_cur = place_walk_last_lane;
-    end else begin
-      plane_cur = plane_q;
-      lane_cur = lane_q;
-      remain_cur = remain_q;
-      rot_cur = rot_q;
-      row_cur = row_q;
-      open_cur = open_q;
-      base_cur = base_q;
-      seg_len_cur = seg_len_q;
-      last_lane_cur = last_lane_q;
-    end
-  end
+  walk_pos_t pos_next;
 
   // ROWS OF THE BEAT
   // A row starts at LLR rot while the lane still holds that LLR. It closes in
   // the same beat when it is aligned or the lane ends in this beat.
-  assign new_row = (blk_len_t'(rot_cur) < remain_cur);
-  assign new_row_close = new_row && ((rot_cur == '0) || (remain_cur <= BEAT_LLRS));
-  assign lane_end = (remain_cur <= BEAT_LLRS);
-  assign plane_end = lane_end && (lane_cur == last_lane_cur);
+  function automatic logic lane_ends(blk_len_t remain);
+    return remain <= BEAT_LLRS;
+  endfunction
 
-  assign walk_place_plane = plane_cur;
-  assign walk_rows_lane = lane_cur;
-  assign walk_rows_rot = rot_cur;
-  assign walk_rows_close_open = open_cur;
-  assign walk_rows_close_new = new_row_close;
-  assign walk_rows_addr = base_cur + row_cur;
+  function automatic logic row_starts(logic [ROT_WIDTH-1:0] rot, blk_len_t remain);
+    return blk_len_t'(rot) < remain;
+  endfunction
+
+  function automatic logic row_closes(logic [ROT_WIDTH-1:0] rot, blk_len_t remain);
+    return row_starts(rot, remain) && ((rot == '0) || lane_ends(remain));
+  endfunction
 
   // NEXT POSITION
+  function automatic walk_pos_t step_pos(walk_pos_t pos, blk_len_t seg_len, lane_t last_lane);
+    walk_pos_t next;
+    next = pos;
+    if (!lane_ends(pos.remain)) begin
+      next.remain = pos.remain - BEAT_LLRS;
+      next.row = pos.row + CH_ADDR_WIDTH'(pos.open) +
+          CH_ADDR_WIDTH'(row_closes(pos.rot, pos.remain));
+      next.open = row_starts(pos.rot, pos.remain) && !row_closes(pos.rot, pos.remain);
+    end else if (pos.lane != last_lane) begin
+      // The next lane starts at LLR remain of this beat.
+      next.lane = pos.lane + 1'b1;
+      next.remain = pos.remain + seg_len - BEAT_LLRS;
+      next.rot = pos.remain[ROT_WIDTH-1:0];
+      next.row = '0;
+      next.open = (pos.remain != BEAT_LLRS);
+    end else begin
+      next.plane = pos.plane + 1'b1;
+      next.lane = '0;
+      next.remain = seg_len;
+      next.rot = '0;
+      next.row = '0;
+      next.open = 1'b0;
+      next.base = pos.base + PLANE_ROWS;
+    end
+    return next;
+  endfunction
+
+  // CURRENT POSITION
+  // The step from a job start and the step from the held position are formed
+  // side by side and chosen last, because the start decision arrives late
+  // from the placement logic.
+  walk_pos_t start_pos;
+  walk_pos_t start_next;
+  walk_pos_t held_next;
+
+  assign start_pos = '{remain: place_walk_seg_len, default: '0};
+  assign start_next = step_pos(start_pos, place_walk_seg_len, place_walk_last_lane);
+  assign held_next = step_pos(pos_q, seg_len_q, last_lane_q);
+
+  assign pos_cur = place_walk_start ? start_pos : pos_q;
+  assign seg_len_cur = place_walk_start ? place_walk_seg_len : seg_len_q;
+  assign last_lane_cur = place_walk_start ? place_walk_last_lane : last_lane_q;
+  assign pos_next = place_walk_start ? start_next : held_next;
+
+  assign walk_place_plane = pos_cur.plane;
+  assign walk_rows_lane = pos_cur.lane;
+  assign walk_rows_rot = pos_cur.rot;
+  assign walk_rows_close_open = pos_cur.open;
+  assign walk_rows_close_new = row_closes(pos_cur.rot, pos_cur.remain);
+  assign walk_rows_addr = pos_cur.base + pos_cur.row;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plane_q <= '0;
-      lane_q <= '0;
-      remain_q <= '0;
-      rot_q <= '0;
-      row_q <= '0;
-      open_q <= 1'b0;
-      base_q <= '0;
+      pos_q <= '0;
       seg_len_q <= '0;
       last_lane_q <= '0;
     end else if (place_walk_step) begin
-      seg_len_q   <= seg_len_cur;
+      pos_q <= pos_next;
+      seg_len_q <= seg_len_cur;
       last_lane_q <= last_lane_cur;
-      if (!lane_end) begin
-        plane_q <= plane_cur;
-        lane_q <= lane_cur;
-        remain_q <= remain_cur - BEAT_LLRS;
-        rot_q <= rot_cur;
-        row_q <= row_cur + CH_ADDR_WIDTH'(open_cur) + CH_ADDR_WIDTH'(new_row_close);
-        open_q <= new_row && !new_row_close;
-        base_q <= base_cur;
-      end else if (!plane_end) begin
-        // The next lane starts at LLR remain of this beat.
-        plane_q <= plane_cur;
-        lane_q <= lane_cur + 1'b1;
-        remain_q <= remain_cur + seg_len_cur - BEAT_LLRS;
-        rot_q <= remain_cur[ROT_WIDTH-1:0];
-        row_q <= '0;
-        open_q <= (remain_cur != BEAT_LLRS);
-        base_q <= base_cur;
-      end else begin
-        plane_q <= plane_cur + 1'b1;
-        lane_q <= '0;
-        remain_q <= seg_len_cur;
-        rot_q <= '0;
-        row_q <= '0;
-        open_q <= 1'b0;
-        base_q <= base_cur + PLANE_ROWS;
-      end
     end
   end
 

@@ -78,6 +78,8 @@ module htd_siso_array
   metric_vec_t tail_metric;
   metric_vec_t [NUM_SISO-1:0] nii_rd_data;
   metric_vec_t [NUM_CODES-1:0][NUM_SISO-1:0] alpha_bound_q;
+  logic alpha_init_code_q;
+  logic alpha_init_zero_q;
   metric_vec_t [NUM_SISO-1:0] alpha_init;
   metric_vec_t [NUM_SISO-1:0] alpha_final;
   metric_vec_t [NUM_SISO-1:0] acq_start;
@@ -226,11 +228,24 @@ module htd_siso_array
     end
   end
 
+  // The lanes load alpha_init many cycles after the half configuration changes, so its select
+  // is taken from flops. Where the lanes are laid out on their own, the select from the
+  // configuration port would be a path from an input port to an output port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alpha_init_code_q <= 1'b0;
+      alpha_init_zero_q <= 1'b0;
+    end else begin
+      alpha_init_code_q <= code;
+      alpha_init_zero_q <= ctrl_half_cfg.first_of_code;
+    end
+  end
+
   for (genvar lane = 0; lane < NUM_SISO; lane++) begin : g_boundary
     if (lane == 0) begin : g_first
       assign alpha_init[lane] = known_state_zero();
     end else begin : g_next
-      assign alpha_init[lane] = ctrl_half_cfg.first_of_code ? '0 : alpha_bound_q[code][lane-1];
+      assign alpha_init[lane] = alpha_init_zero_q ? '0 : alpha_bound_q[alpha_init_code_q][lane-1];
     end
 
     // The top lane has no neighbour, and its results past the lane end are never used.

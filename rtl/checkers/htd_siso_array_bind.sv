@@ -45,5 +45,7 @@ bind htd_siso_array htd_siso_array_checker u_siso_array_checker (
     .nii_wr_data       (nii_wr_data_q),
     .nii_rd_en         (nii_rd_en),
     .nii_rd_code       (code),
-    .nii_rd_row        (nii_rd_row)
+    .nii_rd_row        (nii_rd_row),
+    .alpha_init_code   (alpha_init_code_q),
+    .alpha_init_zero   (alpha_init_zero_q)
 );

@@ -56,7 +56,9 @@ module htd_siso_array_checker
     input metric_vec_t [NUM_SISO-1:0] nii_wr_data,
     input logic nii_rd_en,
     input logic nii_rd_code,
-    input nii_row_t nii_rd_row
+    input nii_row_t nii_rd_row,
+    input logic alpha_init_code,  // alpha_init select, a cycle behind the configuration
+    input logic alpha_init_zero
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -264,6 +266,15 @@ module htd_siso_array_checker
       rd_req_top, STACK_READ_DELAY
   )))
   else $error("siso window read back before its top step reached the alpha stack");
+
+  // FORWARD START
+  // The select of alpha_init follows the half configuration a cycle late, which the lanes never
+  // see because they load it long after the half starts.
+  a_alpha_init_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_ctrl.alpha_load |-> (alpha_init_code == ctrl_half_cfg.interleaved)
+      && (alpha_init_zero == ctrl_half_cfg.first_of_code))
+  else $error("siso alpha_init loaded before its select followed the half configuration");
 
   // ACQUISITION
   a_acq_queue_overflow :
