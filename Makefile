@@ -117,31 +117,49 @@ coverage:
 synth:
 	NUM_SISO=$(NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) NUM_CORES=4 syn/run_synth.sh
 
-# Layout of the S=4 build, one block at a time. PNR_STEP=synth stops after synthesis, and
-# BLOCK_PARAMS gives the parameters of a block laid out with other than its defaults (NUM_PORTS 2,
-# DEPTH 24 WIDTH 128). PNR_NUM_SISO=16 with PNR_STEP=synth gives the cells of a unit of the
-# default build. PNR_WORK is the layout tree, which may lie outside the work tree. Before the flow
-# starts, syn/inputs.py records a hash of every source file that the block's hierarchy uses and
-# of the settings the flow reads, and pnr-report and pnr-interfaces fail when a block has no
-# record or a file it read differs from this tree or between the records.
-BLOCK ?= htd_turbo_decoder
+# Layout of the S=4 build. The top is far past the 40,000 cells that one layout takes, so make pnr
+# lays out every block of PNR_BLOCKS, as many at a time as PNR_MEMORY_GIB allows, checks the block
+# reports (pnr-report), times the assembled top (pnr-interfaces) and runs both gate-level checks on
+# a fresh synthesis of the S=4 top. It fails when any of them fails. make pnr BLOCK=<unit> lays out one block, and BLOCK_PARAMS gives the parameters of a
+# block laid out with other than its defaults (NUM_PORTS 2, DEPTH 24 WIDTH 128). PNR_STEP=synth
+# stops after synthesis, and PNR_NUM_SISO=16 with it gives the cells of a unit of the default
+# build. PNR_WORK is the layout tree, which may lie outside the work tree. Before the flow starts,
+# syn/inputs.py records a hash of every source file that the block's hierarchy uses and of the
+# settings the flow reads, and pnr-report and pnr-interfaces fail when a block has no record or a
+# file it read differs from this tree or between the records.
+BLOCK ?=
 PNR_STEP ?= finish
 PNR_NUM_SISO ?= 4
 PNR_CORES ?= 4
+PNR_MEMORY_GIB ?= 20
 PNR_WORK ?= $(CURDIR)/build/syn
 BLOCK_PARAMS ?=
 PNR_CONFIG := s$(PNR_NUM_SISO)_w$(WINDOW_LEN)_l$(LLR_WIDTH)
 space := $() $()
 PNR_NAME := $(BLOCK)$(if $(strip $(BLOCK_PARAMS)),_$(subst $(space),_,$(strip $(BLOCK_PARAMS))))
-PNR_BLOCKS ?= htd_reset_sync_NUM_PORTS_2 htd_regs htd_llr_loader htd_iter_ctrl htd_qpp_agu htd_perm_net \
-  htd_siso htd_siso_array \
-  htd_ext_mem htd_ram_1r1w_DEPTH_24_WIDTH_128 htd_ram_1r1w_DEPTH_768_WIDTH_60 htd_crc htd_output
+# Longest layouts first, so that the small ones fill the memory beside them.
+PNR_BLOCKS ?= htd_llr_loader htd_siso htd_siso_array htd_ram_1r1w_DEPTH_24_WIDTH_128 htd_regs \
+  htd_crc htd_perm_net htd_ext_mem htd_output htd_ram_1r1w_DEPTH_768_WIDTH_60 htd_qpp_agu \
+  htd_iter_ctrl htd_reset_sync_NUM_PORTS_2
 PNR_DEFINES := -DHTD_NUM_SISO=$(PNR_NUM_SISO) -DHTD_WINDOW_LEN=$(WINDOW_LEN) -DHTD_LLR_WIDTH=$(LLR_WIDTH) \
   -DHTD_ASAP7_MACROS
 PNR_FLOW := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   NUM_CORES=$(PNR_CORES) NUM_SISO=$(PNR_NUM_SISO) WINDOW_LEN=$(WINDOW_LEN) LLR_WIDTH=$(LLR_WIDTH) \
   BLOCK=$(BLOCK) BLOCK_PARAMS="$(BLOCK_PARAMS)" WORK_HOME=$(PNR_WORK)
 
+ifeq ($(strip $(BLOCK)),)
+pnr:
+	python3 syn/pnr_blocks.py --work $(PNR_WORK) --memory $(PNR_MEMORY_GIB) \
+	  --make-arg PNR_STEP=$(PNR_STEP) --make-arg PNR_NUM_SISO=$(PNR_NUM_SISO) \
+	  --make-arg PNR_CORES=$(PNR_CORES) --make-arg PNR_WORK=$(PNR_WORK) $(PNR_BLOCKS)
+ifeq ($(PNR_STEP),finish)
+	$(MAKE) --no-print-directory pnr-report
+	$(MAKE) --no-print-directory pnr-interfaces
+	$(MAKE) --no-print-directory synth NUM_SISO=$(PNR_NUM_SISO)
+	$(MAKE) --no-print-directory gate-reset NUM_SISO=$(PNR_NUM_SISO)
+	$(MAKE) --no-print-directory gate-test NUM_SISO=$(PNR_NUM_SISO)
+endif
+else
 pnr:
 ifeq ($(PNR_STEP),finish)
 	python3 syn/inputs.py record --root $(CURDIR) --work $(PNR_WORK) --config $(PNR_CONFIG) \
@@ -152,6 +170,7 @@ endif
 ifeq ($(PNR_STEP),finish)
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=htd_pnr_signoff
 	python3 syn/report.py blocks $(PNR_WORK) $(PNR_CONFIG) $(PNR_NAME)
+endif
 endif
 
 pnr-report:

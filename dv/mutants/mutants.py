@@ -216,6 +216,9 @@ def run_one(row, build_root):
     return "survived" if result.returncode == 0 else "killed"
 
 
+# The sat strategy is not used. Its -set-init-undef and -set-def-formal conflict in a partition that
+# holds a gate flip-flop, so the base case is unsatisfiable and a non-equivalent mutant passes.
+# Joining the bits of each net cuts htd_siso_array to about 1,500 partitions for k-induction.
 EQY_TEMPLATE = """[gold]
 read_slang -DHTD_NUM_SISO=4 -DHTD_WINDOW_LEN=16 -f {gold}/rtl/htd.f --top {top}
 prep -top {top}
@@ -226,9 +229,13 @@ read_slang -DHTD_NUM_SISO=4 -DHTD_WINDOW_LEN=16 -f {gate}/rtl/htd.f --top {top}
 prep -top {top}
 memory -nomap
 
-[strategy sat]
-use sat
-depth 5
+[collect *]
+join *
+
+[strategy sby]
+use sby
+engine smtbmc yices
+depth 10
 """
 
 
