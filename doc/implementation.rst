@@ -2,9 +2,9 @@ Implementation
 ==============
 
 The design is synthesized for ASAP7 at 384 MHz (period 2604 ps). We lay out
-the S=4 build, which is far above the roughly 40,000 cells that the machine
-lays out as one block, so the layout is done unit by unit and the blocks are
-then timed together. Gate-level simulation runs on the synthesized S=4
+the S=4 build, which is far above the 40,000 cells that the requirements let
+one layout take, so the layout is done unit by unit and the blocks are then
+timed together. Gate-level simulation runs on the synthesized S=4
 netlist. None of these targets runs in CI, and every figure below is from the
 RTL of this release unless it says otherwise.
 
@@ -25,24 +25,24 @@ top.
      - Macros
      - Worst setup slack (ps)
    * - S=16
-     - 662,637
-     - 71,806
+     - 669,079
+     - 71,807
      - 191
-     - +145.1
+     - +128.5
    * - S=4
-     - 281,836
-     - 33,955
+     - 283,195
+     - 33,954
      - 37
-     - +136.9
+     - +110.6
 
 Synthesis of the S=16 build peaked at 3.9 GiB of memory in Yosys and took
-26 minutes. The S=4 build took 9 minutes and 1.4 GiB.
+44 minutes beside a layout. The S=4 build took 15 minutes and 1.5 GiB.
 
-The worst path of both builds is the APB read feed-through from
-``apb_pwrite`` to ``apb_prdata`` (+145.1 ps at S=16, +136.9 ps at S=4). The
-worst path inside ``htd_regs`` and its job ring has +645.1 ps at S=16 and
-+560.0 ps at S=4, and the worst in ``htd_llr_loader`` +1092.3 ps and
-+1180.0 ps, so the loader's events, its reserved-tag input and the ring's
+The worst path of both builds is the APB read feed-through to
+``apb_prdata`` (from ``apb_pwrite`` at S=16 and ``apb_pstrb`` at S=4). The
+worst path inside ``htd_regs`` and its job ring has +593.6 ps at S=16 and
++617.8 ps at S=4, and the worst in ``htd_llr_loader`` +1230.2 ps and
++1285.3 ps, so the loader's events, its reserved-tag input and the ring's
 inputs meet the common budget.
 
 The timing step also runs OpenSTA's ``check_setup`` for unconstrained
@@ -165,19 +165,38 @@ Note the following when reading the table:
 Layout
 ------
 
-``make pnr BLOCK=<unit>`` lays out one block of the S=4 build from
-``syn/config.mk``, the block's own settings in ``syn/blocks/`` and
-``syn/constraint.sdc``, with sign-off timing at both corners. Before the flow
-starts, ``syn/inputs.py`` records a hash of every source file of the block's
-hierarchy and of the settings and scripts the flow reads. ``make pnr-report``
-and ``make pnr-interfaces`` fail when a block has no record, when a file
-that several blocks read has different hashes, or when a recorded file
-differs from the work tree, so the layouts of one tree stand for the sources
-of the commit that is checked out. The blocks are the top-level units, the
-SISO array as one
-``htd_siso`` lane plus the array's shared part, and the hard-decision and
-extrinsic RAMs of ``htd_ext_mem`` on their own. A lane keeps its window
-buffer and alpha stack, which are register-file macros.
+The S=4 top has about 282,000 cells, far past the 40,000 that the
+requirements let one layout take, so it is laid out unit by unit. Plain
+``make pnr`` runs the whole sign-off of the S=4 build in this order:
+
+#. Every block of ``PNR_BLOCKS`` is laid out from ``syn/config.mk``, the
+   block's own settings in ``syn/blocks/`` and ``syn/constraint.sdc``, with
+   sign-off timing at both corners (``syn/pnr_blocks.py``). Blocks run side
+   by side as long as the peak memories listed for them in that script add up
+   to no more than ``PNR_MEMORY_GIB`` (20 by default), longest first, with
+   ``PNR_CORES`` threads each (4 by default). A block that fails does not
+   stop the others.
+#. ``make pnr-report`` checks the records and reports of every block.
+#. ``make pnr-interfaces`` times the assembled top (see Assembled timing).
+#. ``make synth NUM_SISO=4`` synthesizes the S=4 top, and ``make gate-reset``
+   and ``make gate-test`` run on its netlist (see Gate-level checks).
+
+The target fails when any step fails, so it fails whenever a layout misses a
+criterion. ``make pnr BLOCK=<unit>`` (with ``BLOCK_PARAMS`` for a
+parameterized block) lays out one block alone.
+
+The blocks are the top-level units, the SISO array as one ``htd_siso`` lane
+plus the array's shared part, and the hard-decision and extrinsic RAMs of
+``htd_ext_mem`` on their own. A lane keeps its window buffer and alpha stack,
+which are register-file macros. The four lanes of the S=4 array are one
+layout, and so are the two extrinsic RAMs and the four hard-decision RAMs.
+
+Before the flow starts on a block, ``syn/inputs.py`` records a hash of every
+source file of the block's hierarchy and of the settings and scripts the flow
+reads. ``make pnr-report`` and ``make pnr-interfaces`` fail when a block has
+no record, when a file that several blocks read has different hashes, or when
+a recorded file differs from the work tree, so the layouts of one tree stand
+for the sources of the commit that is checked out.
 
 A block meets when every net is routed, DRC is clean, ``check_setup`` lists
 no problem, no setup, hold, recovery or removal slack is negative at WC or BC,
@@ -230,15 +249,17 @@ The cells of a laid-out block are those of its final layout, with hold
 buffers and without fill and tap cells. Peak memory is the largest resident
 memory of one step of the flow, which ``make pnr-report`` reads from the flow
 logs. Every block was signed off with ``check_setup`` and the router's count
-of unrouted and open nets, on one to four cores each, several at a time with
-their peak memories adding up to at most 20 GB. The stale-packet rule changed
-the RTL of ``htd_regs`` and ``htd_llr_loader`` only, and these two and the
-shared part of ``htd_siso_array`` were laid out again on the files of this
-commit into one tree, whose input records match them. The other ten rows are
-from the tree of the release before, which is not kept, so their records were
-not checked against this commit. None of the files that the change touches
-(``htd_regs``, ``htd_job_ring``, ``htd_llr_loader``, ``htd_llr_place`` and the
-top) is in their hierarchies, and no file of ``syn/`` changed.
+of unrouted and open nets, on two to six cores each, several at a time with
+their peak memories adding up to at most 20 GB. Ten blocks were laid out on
+the files of this commit into one tree, by the same per-block command that
+``make pnr`` runs, and their input records match this commit. The rows of
+``htd_siso``, ``htd_regs`` and the 24 x 128 RAM are from the release before,
+whose tree is not kept, and were not laid out again, so their records were
+not checked against this commit. None of the files that changed since then is
+in their hierarchies or settings. The eight blocks whose inputs did not
+change and that were laid out again gave exactly the figures of their earlier
+layouts. Plain ``make pnr`` was not run in one piece, and so
+``make pnr-interfaces`` was not run (see Assembled timing).
 
 .. list-table::
    :header-rows: 1
@@ -274,15 +295,15 @@ top) is in their hierarchies, and no file of ``syn/`` changed.
      - 6.74
      - met
    * - ``htd_llr_loader`` (8 ``fakeram7_256x256``)
-     - 41,333
-     - 26767.2
+     - 41,371
+     - 26776.5
      - all
      - 0
-     - -11.4 / +78.6
-     - +342.3 / +32.3
-     - +899.1 / +75.4
-     - 14.12
-     - missed setup at WC and max slew (34 pins), third attempt
+     - +265.9 / +66.2
+     - +413.1 / +25.9
+     - +976.4 / +67.0
+     - 16.18
+     - missed max slew (2 pins by 0.3 ps), sixth attempt
    * - ``htd_iter_ctrl``
      - 2,349
      - 278.3
@@ -324,15 +345,15 @@ top) is in their hierarchies, and no file of ``syn/`` changed.
      - 10.89
      - met
    * - ``htd_siso_array`` without its lanes (5 ``fakeregfile_128x64``)
-     - 22,333
-     - 3827.9
+     - 23,079
+     - 3896.5
      - all
      - 0
-     - -5.6 / +52.8
-     - +245.2 / +5.3
-     - +889.6 / +89.6
-     - 7.65
-     - missed setup at WC in the fourth attempt
+     - +18.6 / +56.8
+     - +274.5 / +7.3
+     - +1041.7 / +65.4
+     - 7.53
+     - met
    * - ``htd_ext_mem`` without its RAMs
      - 3,960
      - 362.2
@@ -390,44 +411,44 @@ those without a passing layout.
 Notes on blocks
 ~~~~~~~~~~~~~~~
 
-- ``htd_llr_loader`` was laid out a third time, on the RTL of the
-  stale-packet rule (29,413 cells at synthesis), with the settings of its
-  second layout: a core at 65% with an aspect ratio of 1.3 and the eight RAMs
-  placed by hand in two rows with the logic between them
-  (``syn/blocks/htd_llr_loader.mk``, ``syn/macros_llr_loader.tcl``,
-  ``syn/pins_llr_loader.tcl``). Detailed routing on three threads converged
-  to no violation in its fourth iteration (9,484 after the first) at
-  14.1 GiB, so this is the loader's first finished layout. It met hold at both
-  corners and setup at BC, and missed setup at WC by 11.4 ps on one path from
-  ``ring_loader_cur`` to the walker's ``remain_q``, on which hold repair put
-  37 buffers, and max slew on 34 pins (405 ps against the 320 ps limit at
-  worst). The clock reaches the registers 296 ps to 388 ps after the edge at
-  WC, so the inputs with their 55.12 ps minimum delay need that padding. The
-  earlier layouts stopped in detailed routing, and the second one reached the
-  RAM clock pins of a row from a single tree buffer over a 133 fF net, so the
-  next step is still a clock tree that buffers the RAM clock pins in each
-  channel, which takes the clock latency and with it the hold padding down.
-- The shared part of ``htd_siso_array`` was laid out twice on this RTL with
-  the platform's macro placement, with the lanes cut after elaboration. Both
-  layouts met setup and routed every net without a DRC fault, and both missed
-  hold at BC by up to 8.9 ps on 5 write-data pins of the NII store's register
-  files, whose clock pins saw 259 ps to 336 ps of clock slew, and max slew on
-  13 ports (up to 403 ps on ``ctrl_half_cfg[2]``), whose wires the resizer
-  did not buffer. The third layout places the five register files in one row
-  (``syn/siso_array_macros.tcl``), gives every input port a buffer at its pin
-  so that the resizer repairs the wires behind it
-  (``syn/siso_array_ports.tcl``), keeps every buffer through timing repair
-  and aims hold repair at 20 ps. The register files' clock pins then see
-  88 ps to 98 ps of slew, and the layout routed every net without a DRC
-  fault and met hold (+52.8 ps at WC, +5.3 ps at BC), removal and every slew
-  and capacitance limit. It missed setup at WC by 5.6 ps on one path from
-  ``ctrl_half_cfg`` to ``alpha_init[27]``, where hold repair had put two
-  buffers (89 ps) on the net that also feeds the ``alpha_bound_q``
-  registers. Giving the register loads of such inputs a buffer of their own
-  kept 10.1 ps to 16.1 ps of setup slack after global routing in trial runs.
-  The fourth layout, with that port script (``syn/siso_array_ports.tcl``) laid
-  out to the end, gave exactly the figures of the third, with the same
-  -5.6 ps path at WC.
+- ``htd_llr_loader`` is laid out whole on a core at 65% with an aspect ratio
+  of 1.3, with the eight RAMs placed by hand in two rows and the logic between
+  them (``syn/blocks/htd_llr_loader.mk``, ``syn/macros_llr_loader.tcl``,
+  ``syn/pins_llr_loader.tcl``). Its third layout missed setup at WC by
+  11.4 ps on a path from ``ring_loader_cur`` through the walker's start
+  decision to ``remain_q``, on which hold repair had put 37 buffers, and max
+  slew on 34 pins. The walker now forms the step from a job start beside the
+  step from its held position and chooses between them last, and the repairs
+  aim 30 ps inside setup and 20% inside the slew limit. The fourth layout then
+  met setup (+224.5 ps at WC) and hold at both corners, and missed max slew on
+  2 pins (337 ps) of a net that the placement after the last timing repair had
+  lengthened. The fifth repairs slew and capacitance again after each timing
+  repair, and missed max slew on 2 pins again (363 ps), because the
+  legalization after the hold repair moved a hold buffer 37.5 um from its
+  loads after that repair. Hold repair still puts about 8,000 buffers on the
+  block, because the clock reaches the RAMs up to 405 ps after the edge at WC.
+  The sixth legalizes the placement before it repairs slew again
+  (``syn/repair_timing_llr_loader.tcl``). It had +69.2 ps of slew slack after
+  global routing, and after detailed routing missed max slew on 2 pins by
+  0.3 ps (320.3 ps), which is the loader's best layout. Detailed routing on
+  eight threads took about 45 minutes and peaked at 16.2 GiB.
+- The shared part of ``htd_siso_array`` met in its fifth layout, with the
+  settings of the third and fourth (the five register files in one row by
+  ``syn/siso_array_macros.tcl``, a buffer at every input port with its own
+  buffer for the register-file loads by ``syn/siso_array_ports.tcl``, no
+  buffer removal in timing repair and hold repair aimed at 20 ps). The
+  fourth layout had missed setup at WC by 5.6 ps on a path from
+  ``ctrl_half_cfg`` to ``alpha_init[27]``. Where the lanes are cut, such a
+  path runs from an input port to an output port and has 520 ps of the
+  period, and hold repair had padded its input net for the ``alpha_bound_q``
+  registers. The select of ``alpha_init`` now comes from two flops (design
+  review, "Lane start select from flops"). The worst setup path at WC is now
+  ``ctrl_dp_flush`` to the lanes' ``head_wr_en``, another port-to-port path
+  whose input net hold repair padded, with +3.8 ps after global routing and
+  +18.6 ps after detailed routing. The earlier layouts had missed hold at BC
+  on the register files' write-data pins, whose clock pins saw up to 336 ps
+  of slew before the row placement, and max slew on 13 ports before the port
+  buffers.
 - ``htd_siso`` met in four iterations of detailed routing, in an earlier run
   on the lane RTL of this release. The earlier lane (three
   ``fakeregfile_32x46``, no acquisition) had missed hold at BC by 8.7 ps on
@@ -520,8 +541,9 @@ unlinked, an extra pin, a 500 ps clock (-507.3 ps of setup at WC) and the
 output delays removed (151 unconstrained endpoints). In it the Yosys netlist
 of the full top took 117 MB and 8 s, and OpenSTA 348 MB and 18 s.
 
-The full top has not been timed on this RTL, because ten of its thirteen
-layouts are from a tree that is not kept, so its peak memory is not known.
+The full top has not been timed on this RTL, because three of its thirteen
+layouts (``htd_siso``, ``htd_regs`` and the 24 x 128 RAM) were not laid out
+again into the tree of this commit, so its peak memory is not known.
 
 The check that this target replaced timed each connection between blocks
 from the port times of each layout. On the layouts of the RTL before the job
@@ -539,8 +561,11 @@ Gate-level checks
 -----------------
 
 Both checks run on the netlist that ``make synth`` writes for the same
-build, and both ran on the S=4 netlist of this RTL. The decode test's
-Verilator build of the netlist took 15 minutes and peaked at 7.0 GiB.
+build. ``make gate-reset`` ran on the S=4 netlist of this RTL. ``make
+gate-test`` ran on the S=4 netlist of the RTL before the lane start select and
+the loader walker changed, and was not run again, because its Verilator build
+of the netlist peaks at 7.0 GiB and could not run beside the loader's layout.
+That build took 15 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -556,6 +581,6 @@ Verilator build of the netlist took 15 minutes and peaked at 7.0 GiB.
    * - ``make gate-test NUM_SISO=4``
      - One top-level decode test with the ASAP7 cell models, checked at the
        ports against the model
-     - ``smoke`` (K=40 and K=6144, two iterations each) passes in 4,765
-       cycles, with hard bits and completions equal to the model's at the
-       ports
+     - ``smoke`` (K=40 and K=6144, two iterations each) passed in 4,765
+       cycles on the netlist of the RTL before, with hard bits and
+       completions equal to the model's at the ports

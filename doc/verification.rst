@@ -1424,6 +1424,13 @@ that is not killed, waived or shown equivalent.
   its reason.
 - A survivor listed in ``dv/mutants/equivalent.txt`` has an eqy proof from
   ``python3 dv/mutants/mutants.py prove <id>`` at NUM_SISO=4, WINDOW_LEN=16.
+  The proof runs SymbiYosys k-induction (smtbmc with yices, depth 10) on each
+  partition. eqy's sat strategy is not used, because it passed a planted
+  non-equivalent fault on a register of ``htd_siso_array`` (its base case is
+  unsatisfiable in a partition that holds a gate flip-flop). With the sby
+  strategy that fault and three others, in ``htd_siso_array`` and
+  ``htd_crc_gf_mul``, fail as they must. M26, M28 and M32 were proved again
+  this way on this RTL, in 769 s, 752 s and 4 s on two cores.
 
 When the RTL changes, a row whose line only moved or whose signal was only
 renamed keeps its id with the new line and text. A row whose logic is gone is

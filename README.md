@@ -83,6 +83,7 @@ test-long` on run outside CI.
 | `make test-long` | The long top-level list (200 blocks of use case 1, 50 blocks per point of use case 2, long random runs) |
 | `make perf` | Coding performance of the fixed-point model against floating-point Max-Log-MAP, `PERF_ARGS` as in `doc/verification.rst` |
 | `make synth` | Synthesis of the whole design for ASAP7 and timing at the slow corner before placement (`NUM_SISO=4` for the S=4 build) |
+| `make pnr` | Layout of the S=4 build unit by unit (Layout below), then `make pnr-report`, `make pnr-interfaces`, `make synth NUM_SISO=4`, `make gate-reset` and `make gate-test`, failing when any of them fails |
 | `make pnr BLOCK=<unit>` | Layout of one block of the S=4 build from `syn/config.mk` and `syn/constraint.sdc`, with sign-off timing at both corners |
 | `make pnr-report` | One row per laid-out block, failing on a missing report or section or a missed criterion |
 | `make pnr-interfaces` | Timing of the assembled S=4 layout in OpenSTA |
@@ -126,12 +127,12 @@ Default build (16 SISOs, 32-step windows, 6-bit LLRs) unless stated.
 | Fixed-point loss against floating-point Max-Log-MAP at FER 1e-2, K=1024, seeds 1 and 2 | at most 0.15 dB | 0.084 dB and 0.077 dB (quantizer scale 4, the model's default), 100 errors at every bracket point | `make perf-check`, which fails above the limit | yes |
 | Same at K=6144 | at most 0.15 dB | 0.065 dB and 0.065 dB, 100 errors at every bracket point | `make perf-check` | yes |
 | Line and branch coverage of the RTL by the top-level list | 90% | 99.6% lines (467/469), 99.5% branches (617/620), 35 of 35 cover points, over the 113 tests, as `verilator_coverage` reports them with the exclusions of `dv/coverage/htd_coverage.vlt` | `make coverage` | yes |
-| Deliberate one-line test bugs caught | 30, at most two waived | 27 killed, none waived, 3 equivalent (M26, M28, M32), each with an eqy proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
-| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 662,637 cells, 71,806 flops, 191 macros, worst setup slack +145.1 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean, 3.9 GiB peak memory | `make synth` | no |
-| Synthesis at S=4, same | 2604 ps | 281,836 cells, 33,955 flops, 37 macros, worst setup slack +136.9 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean. Worst path of `htd_regs` with the job ring +560.0 ps, of `htd_llr_loader` +1180.0 ps | `make synth NUM_SISO=4` | no |
-| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 11 of 13 blocks met. The shared part of `htd_siso_array` missed setup at WC by 5.6 ps in its fourth attempt, and `htd_llr_loader` by 11.4 ps with 34 max slew violations in its third (Layout below) | `make pnr BLOCK=...`, `make pnr-report` | no |
-| Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because ten of the layouts are from a tree that is not kept | `make pnr-interfaces` | no |
-| One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | `smoke` (K=40 and K=6144, two iterations each) passes, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
+| Deliberate one-line test bugs caught | 30, at most two waived | 27 killed, none waived, 3 equivalent (M26, M28, M32), each with an eqy k-induction proof on this RTL (`dv/mutants/equivalent.txt`). Each mutant is built before its test runs, so a mutant that does not compile is never counted as killed | `make mutants`, `python3 dv/mutants/mutants.py prove <id>` | `make mutants` only |
+| Synthesis at S=16, slow corner, data pins before placement | 2604 ps | 669,079 cells, 71,807 flops, 191 macros, worst setup slack +128.5 ps (`apb_pwrite` to `apb_prdata`), `check_setup` clean, 3.9 GiB peak memory | `make synth` | no |
+| Synthesis at S=4, same | 2604 ps | 283,195 cells, 33,954 flops, 37 macros, worst setup slack +110.6 ps (`apb_pstrb` to `apb_prdata`), `check_setup` clean. Worst path of `htd_regs` with the job ring +617.8 ps, of `htd_llr_loader` +1285.3 ps | `make synth NUM_SISO=4` | no |
+| Layout of the S=4 build, unit by unit | every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC, no slew or capacitance violation | 12 of 13 blocks met, nine of them laid out on this commit. `htd_llr_loader` met setup and hold but missed max slew on 2 pins (320.3 ps against 320 ps) in its sixth attempt (Layout below) | `make pnr`, `make pnr BLOCK=...`, `make pnr-report` | no |
+| Timing of the assembled S=4 layout | no negative setup, hold, recovery or removal slack at WC and BC | not run, because three blocks were not laid out again into the tree of this commit | `make pnr-interfaces` | no |
+| One decode test on the S=4 netlist with the ASAP7 cell models | matches the model | not run on this RTL. On the netlist of the RTL before, `smoke` (K=40 and K=6144, two iterations each) passed, hard bits and completions equal to the model's at the ports | `make gate-test NUM_SISO=4` | no |
 | Netlist from unknown values in Icarus, control outputs after reset | known | all six known (0 in reset, then `apb_pready` and `llr_tready` 1, the others 0) | `make gate-reset NUM_SISO=4` | no |
 
 Every figure in this table is from the RTL of this release unless its row
@@ -144,28 +145,38 @@ default build.
 
 ## Layout
 
-The S=4 build is laid out unit by unit, with the SISO array split into one
-`htd_siso` lane and its shared part, and the RAMs of `htd_ext_mem` on their
-own. `htd_regs`, `htd_llr_loader` and the shared part of `htd_siso_array`
-were laid out on the files of this commit. The other ten rows are from the
-release before, whose layout tree is not kept, and no input file of theirs
-changed (see `doc/implementation.rst`). A row marked "met" met every
-criterion on the constraints of `syn/constraint.sdc`. Areas,
-routing, DRC, reset checks, peak memory and notes on each block are in
+The S=4 top has about 283,000 cells, far past the 40,000 cells that the
+requirements let one layout take, so `make pnr` lays it out unit by unit. The
+blocks are the units of the top, the SISO array split into one `htd_siso`
+lane and its shared part, and `htd_ext_mem` split into its shared part, its
+extrinsic RAM and its hard-decision RAM. One layout stands for every instance
+with the same parameters (four lanes, two extrinsic RAMs, four hard-decision
+RAMs). Plain `make pnr` lays out all thirteen blocks, as many side by side as
+the peak memories listed in `syn/pnr_blocks.py` allow within
+`PNR_MEMORY_GIB` (20), then runs `make pnr-report`, `make pnr-interfaces`,
+`make synth NUM_SISO=4`, `make gate-reset` and `make gate-test`, and fails
+when any of them fails. `make pnr BLOCK=<unit>` lays out one block.
+
+A row marked "met" met every criterion on the constraints of
+`syn/constraint.sdc`. Ten rows are from layouts of the files of this commit
+in one tree, whose input records match it (`make pnr-report`). The rows of
+`htd_siso`, `htd_regs` and the 24 x 128 RAM are from the release before and
+were not laid out again. No input file of theirs changed. Areas, routing,
+DRC, reset checks, peak memory and notes on each block are in
 `doc/implementation.rst`.
 
 | Block | Cells | WC setup / hold (ps) | BC setup / hold (ps) | Result |
 |---|---|---|---|---|
 | `htd_reset_sync`, two ports | 25 | +1358.7 / +17.3 | +1469.4 / +6.0 | met |
-| `htd_regs` | 20,291 | +56.1 / +45.3 | +305.0 / +30.6 | met |
-| `htd_llr_loader` | 41,333 | -11.4 / +78.6 | +342.3 / +32.3 | missed setup at WC and max slew on 34 pins, third attempt |
+| `htd_regs` | 20,291 | +56.1 / +45.3 | +305.0 / +30.6 | met, not laid out again |
+| `htd_llr_loader` | 41,371 | +265.9 / +66.2 | +413.1 / +25.9 | missed max slew on 2 pins by 0.3 ps, sixth attempt |
 | `htd_iter_ctrl` | 2,349 | +162.5 / +14.0 | +356.9 / +6.8 | met |
 | `htd_qpp_agu` | 2,967 | +1007.7 / +9.2 | +1319.4 / +14.6 | met |
 | `htd_perm_net` | 17,204 | +854.4 / +61.3 | +1216.7 / +39.3 | met |
-| `htd_siso` | 38,812 | +55.6 / +101.4 | +822.6 / +23.4 | met |
-| `htd_siso_array` without its lanes | 22,333 | -5.6 / +52.8 | +245.2 / +5.3 | missed setup at WC, fourth attempt |
+| `htd_siso` | 38,812 | +55.6 / +101.4 | +822.6 / +23.4 | met, not laid out again |
+| `htd_siso_array` without its lanes | 23,079 | +18.6 / +56.8 | +274.5 / +7.3 | met |
 | `htd_ext_mem` without its RAMs | 3,960 | +28.4 / +10.2 | +284.5 / +20.9 | met |
-| `htd_ram_1r1w` 24 x 128 | 22,386 | +587.6 / +36.1 | +1106.0 / +26.6 | met |
+| `htd_ram_1r1w` 24 x 128 | 22,386 | +587.6 / +36.1 | +1106.0 / +26.6 | met, not laid out again |
 | `htd_ram_1r1w` 768 x 60 | 2,001 | +756.2 / +72.2 | +1121.8 / +24.0 | met |
 | `htd_crc` | 19,810 | +901.3 / +49.7 | +1244.5 / +36.3 | met |
 | `htd_output` | 5,620 | +1093.7 / +10.6 | +1356.7 / +7.4 | met |
@@ -175,14 +186,15 @@ routing, DRC, reset checks, peak memory and notes on each block are in
 Each item has one line here and its details in `doc/implementation.rst` or
 `doc/verification.rst`.
 
-- Two blocks of the S=4 layout miss, each after two attempts or more. The
-  shared part of `htd_siso_array` misses setup at WC by 5.6 ps on one path
-  into `alpha_init`, which hold repair padded (fourth attempt). The loader's
-  layout is routed with no DRC fault but misses setup at WC by 11.4 ps on a
-  `ring_loader_cur` path that hold repair padded, and max slew on 34 pins,
-  because its clock reaches the registers late (third attempt).
-- The assembled S=4 layout has not been timed (`make pnr-interfaces`),
-  because ten of the thirteen layouts are from a tree that is not kept.
+- The layout of `htd_llr_loader` misses max slew on 2 pins by 0.3 ps
+  (320.3 ps against the 320 ps limit) in its sixth attempt, so `make pnr`
+  fails. It meets setup and hold at both corners. Its slew repair after global
+  routing left +69.2 ps of slack, and detailed routing took it away.
+- Plain `make pnr` has not been run in one piece on this commit. Ten of its
+  thirteen layouts were made by its per-block command into one tree, and
+  `htd_siso`, `htd_regs` and the 24 x 128 RAM were not laid out again (their
+  inputs did not change), so `make pnr-interfaces` has not been run, and
+  `make gate-test` was not run on the netlist of this RTL.
 - `llr_tready` is the input buffer's ready flop gated by the port's in-service
   flag rather than a flop of its own, because a register would delay it by a
   cycle after reset.
@@ -223,14 +235,12 @@ Each item has one line here and its details in `doc/implementation.rst` or
 Every feature of the specification is built and tested at the top level (the
 table "Features and their tests" in `doc/verification.rst`), and the
 known-issues list holds no data corruption and no hang. The coding loss meets
-its target at both sizes and both seeds, synthesis meets timing at both
-sizes, and both gate-level checks pass on the S=4 netlist of this RTL. The
-release is not named 1.0, because these are missing:
+its target at both sizes and both seeds, and synthesis meets timing at both
+sizes. The release is not named 1.0, because these are missing:
 
-- a layout of `htd_llr_loader` that meets every criterion (best: setup
-  -11.4 ps at WC and 34 max slew violations)
-- a layout of the shared part of `htd_siso_array` that meets setup at WC
-  (best: -5.6 ps)
-- a run of `make pnr-interfaces` on thirteen layouts of one tree
+- a layout of `htd_llr_loader` that meets every criterion (best: max slew
+  violated by 0.3 ps on 2 pins, sixth attempt)
+- one run of plain `make pnr` on this commit, with `make pnr-interfaces` on
+  thirteen layouts of one tree and `make gate-test` on the netlist of this RTL
 - a start without a bubble in every case of use case 3 (a job can wait 46
   cycles beyond its switch for a hard-decision buffer)
