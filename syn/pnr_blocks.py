@@ -11,7 +11,7 @@ import time
 # Peak resident memory of each layout in GiB, from the flow logs of its last layout with a margin.
 # A block that is not listed runs alone.
 PEAK_GIB = {
-    "htd_llr_loader": 15.0,
+    "htd_llr_loader": 16.5,
     "htd_siso": 11.5,
     "htd_siso_array": 8.0,
     "htd_ram_1r1w_DEPTH_24_WIDTH_128": 7.5,
