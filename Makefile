@@ -120,13 +120,14 @@ synth:
 # Layout of the S=4 build. The top is far past the 40,000 cells that one layout takes, so make pnr
 # lays out every block of PNR_BLOCKS, as many at a time as PNR_MEMORY_GIB allows, checks the block
 # reports (pnr-report), times the assembled top (pnr-interfaces) and runs both gate-level checks on
-# a fresh synthesis of the S=4 top. It fails when any of them fails. make pnr BLOCK=<unit> lays out one block, and BLOCK_PARAMS gives the parameters of a
-# block laid out with other than its defaults (NUM_PORTS 2, DEPTH 24 WIDTH 128). PNR_STEP=synth
-# stops after synthesis, and PNR_NUM_SISO=16 with it gives the cells of a unit of the default
-# build. PNR_WORK is the layout tree, which may lie outside the work tree. Before the flow starts,
-# syn/inputs.py records a hash of every source file that the block's hierarchy uses and of the
-# settings the flow reads, and pnr-report and pnr-interfaces fail when a block has no record or a
-# file it read differs from this tree or between the records.
+# a fresh synthesis of the S=4 top. It fails when any of them fails. make pnr BLOCK=<unit> lays out
+# one block, and BLOCK_PARAMS gives the parameters of a block laid out with other than its
+# defaults (NUM_PORTS 2, DEPTH 24 WIDTH 128). PNR_STEP=synth stops after synthesis, and
+# PNR_NUM_SISO=16 with it gives the cells of a unit of the default build. PNR_WORK is the layout
+# tree, which may lie outside the work tree. Before the flow starts, syn/inputs.py records a hash
+# of every source file that the block's hierarchy uses and of the settings the flow reads, and
+# pnr-report and pnr-interfaces fail when a block has no record or a file it read differs from
+# this tree or between the records.
 BLOCK ?=
 PNR_STEP ?= finish
 PNR_NUM_SISO ?= 4

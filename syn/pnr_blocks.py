@@ -50,7 +50,7 @@ def main():
     running = {}
     failed = []
     while pending or running:
-        used = sum(PEAK_GIB.get(name, args.memory) for name in running.values())
+        used = sum(PEAK_GIB.get(name, args.memory) for name, _ in running.values())
         for name in list(pending):
             peak = PEAK_GIB.get(name, args.memory)
             if running and used + peak > args.memory:
@@ -60,16 +60,16 @@ def main():
             print(f"{time.strftime('%H:%M:%S')} start {name} ({peak} GiB), log {log}", flush=True)
             with log.open("w") as output:
                 process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT)
-            running[process.pid] = name
+            running[process.pid] = (name, log)
             pending.remove(name)
             used += peak
         pid, status = os.wait()
-        name = running.pop(pid)
+        name, log = running.pop(pid)
         code = os.waitstatus_to_exitcode(status)
         print(f"{time.strftime('%H:%M:%S')} {'done' if code == 0 else 'FAILED'} {name}", flush=True)
         if code != 0:
             failed.append(name)
-            tail = (args.work / f"htd_pnr_{name}.log").read_text(errors="replace").splitlines()
+            tail = log.read_text(errors="replace").splitlines()
             print("\n".join(f"  {line}" for line in tail[-15:]), flush=True)
 
     if failed:
